@@ -1,0 +1,499 @@
+=====================================
+miri-rtr Interface Specification
+=====================================
+
+1 Overview
+==========
+
+miri-rtr is the router core of a dragonfly switch. It has NUM_PORTS ports
+(64 at full size, 4 or 16 in the reduced builds), each with a link-layer flit
+interface in each direction and a credit channel in each direction, and one
+32-bit AXI4-Lite slave for configuration and status. Every port can be an
+endpoint, local or global port by configuration. The core runs on one clock
+(``clk``, 425 MHz) with one synchronous, active-low reset (``rst_n``).
+
+A packet is one head flit and 0 to 8 payload flits, 256 bits each. A port
+carries eight virtual channels. VC number ``v`` is ``{class, level}`` with the
+class in bit 2 (0 request, 1 response) and the level in bits 1:0.
+
+2 Ports
+=======
+
+All per-port signals are packed arrays indexed by port number, so that
+``in_data[p]`` is the flit data of port p. The ports of mr_top are listed
+below. P is NUM_PORTS.
+
+===============  =====  =========  ==========================================
+Signal           Dir    Width      Meaning
+===============  =====  =========  ==========================================
+clk              in     1          Core clock
+rst_n            in     1          Synchronous reset, active low
+in_valid         in     P          Flit present on the input link
+in_data          in     P x 256    Flit data
+in_vc            in     P x 3      VC of the flit
+in_head          in     P          First flit of a packet
+in_tail          in     P          Last flit of a packet
+in_err           in     P          Flit damaged on the link
+in_pool          in     P          Credit pool the flit was charged to
+out_valid        out    P          Flit present on the output link
+out_data         out    P x 256    Flit data
+out_vc           out    P x 3      VC of the flit
+out_head         out    P          First flit of a packet
+out_tail         out    P          Last flit of a packet
+out_err          out    P          Packet ended in error
+out_pool         out    P          Credit pool the flit was charged to
+out_ready        in     P          Link layer takes the output flit
+in_cr_valid      in     P          Credit message for output p
+in_cr_vc         in     P x 3      VC of the credits
+in_cr_pool       in     P          0 VC reserve, 1 shared pool
+in_cr_count      in     P x 4      Credits returned, 0 to 15
+in_cr_cong       in     P x 4      Congestion field of the neighbor
+out_cr_valid     out    P          Credit message for input p
+out_cr_vc        out    P x 3      VC of the credits
+out_cr_pool      out    P          0 VC reserve, 1 shared pool
+out_cr_count     out    P x 4      Credits returned, 1 to 15
+out_cr_cong      out    P x 4      Congestion field, 0 in this release
+link_up          in     P          Link layer reports the link trained
+link_reset       out    P          Asks the link layer to retrain the link
+s_axi_awvalid    in     1          AXI4-Lite write address
+s_axi_awready    out    1
+s_axi_awaddr     in     16
+s_axi_awprot     in     3          Ignored
+s_axi_wvalid     in     1          AXI4-Lite write data
+s_axi_wready     out    1
+s_axi_wdata      in     32
+s_axi_wstrb      in     4
+s_axi_bvalid     out    1          AXI4-Lite write response
+s_axi_bready     in     1
+s_axi_bresp      out    2          OKAY (0) or SLVERR (2)
+s_axi_arvalid    in     1          AXI4-Lite read address
+s_axi_arready    out    1
+s_axi_araddr     in     16
+s_axi_arprot     in     3          Ignored
+s_axi_rvalid     out    1          AXI4-Lite read data
+s_axi_rready     in     1
+s_axi_rdata      out    32
+s_axi_rresp      out    2          OKAY (0) or SLVERR (2)
+irq              out    1          Interrupt, level, active high
+===============  =====  =========  ==========================================
+
+The input link has no backpressure. A flit is taken in every cycle in which
+in_valid is high. The output link moves a flit in every cycle in which both
+out_valid and out_ready are high, and out_data, out_vc, out_head, out_tail,
+out_err and out_pool hold while out_valid is high and out_ready is low.
+Credit messages have no backpressure in either direction.
+
+Credits for input p leave on output p's credit channel (out_cr), and credits
+for output p arrive on input p's credit channel (in_cr), because the two
+directions of one port face the same neighbor.
+
+3 Packets
+=========
+
+3.1 Head flit
+-------------
+
+The head flit carries the routing header in bits 63:0. Bits 255:64 of the
+head and all bits of the payload flits belong to the endpoints and pass
+unchanged. The header fields are listed below.
+
+=============  =======  =====================================================
+Field          Bits     Meaning
+=============  =======  =====================================================
+dst_group      8:0      Destination group
+dst_switch     13:9     Destination switch in its group
+dst_endpoint   19:14    Destination endpoint port on that switch
+src_group      28:20    Source group
+src_switch     33:29    Source switch
+src_endpoint   39:34    Source endpoint
+class          40       0 request, 1 response
+length         44:41    Payload flits, 0 to 8
+ordered        45       Packet must take the deterministic minimal route
+nonminimal     46       Packet takes a Valiant route
+inter_group    55:47    Valiant intermediate group
+revised        56       Route was revised at the first local hop
+reserved       63:57    Zero, passed unchanged
+=============  =======  =====================================================
+
+A packet has exactly length + 1 flits. The first has in_head set and the last
+has in_tail set (both on a one-flit packet). Every flit of a packet travels on
+the same VC and carries the same pool.
+
+3.2 Output flits
+----------------
+
+A packet leaves on one output and one VC with its flits contiguous on that
+VC, and with no flit of another packet between its head and its tail on that
+output. The core changes only these parts of a packet:
+
+- out_vc is the output VC chosen by the routing rules of section 5.
+- out_pool is the pool that the core charged the packet to (section 4.2).
+- nonminimal, inter_group and revised of the head are the routing state after
+  this switch. In this release the core routes minimally and passes them
+  unchanged.
+- out_err is set on the tail of a packet that had an error (section 6).
+- A packet that ended short leaves with fewer flits than its length gives.
+
+4 Link credit protocol
+======================
+
+4.1 Receive side
+----------------
+
+Every input buffer holds IBUF_FLITS (512) flits. Each of the eight VCs of an
+input has a reserve of R flits and all VCs share a pool of S flits, with R and
+S from the port's PORT_CREDIT register (defaults R = 16, S = 384, and
+8 R + S never above 512). A flit is charged to its VC's reserve when in_pool
+is 0 and to the shared pool when in_pool is 1.
+
+The core returns one credit to the pool a flit was charged to when the flit
+leaves the input buffer, and for every flit that it drops at intake except for
+pool overflows. Credits go out on out_cr as messages of 1 to 15 credits for
+one (VC, pool). When an input's link comes up (section 4.3) the core
+advertises the free space of every pool: R minus the flits of that VC's
+reserve still buffered, and S minus the shared flits still buffered. The sum
+of credits held by the neighbor, credits and flits in flight, flits buffered
+and credits not yet returned then equals R for every VC reserve and S for
+the shared pool.
+
+4.2 Send side
+-------------
+
+The core keeps, for every output, a credit counter for each VC reserve and one
+for the shared pool. Counters are zero after reset and while the link is down,
+and count up by in_cr_count for each message on in_cr. A packet of n flits is
+charged whole to one pool before its head leaves: the reserve of its output VC
+when that counter holds at least n, otherwise the shared pool when it holds at
+least n. Each flit carries that pool on out_pool. A packet that leaves short
+gives the unsent part of its charge back to the same counter. A counter never
+passes 512. Credits that would take it past 512 are dropped, counted and
+logged. A message with in_cr_count of 0 changes no counter.
+
+4.3 Link state
+--------------
+
+In reset every link_reset output is asserted. After reset, link_reset[p]
+stays asserted until link_up[p] has been seen low, so both ends of every link
+retrain. Port p is up from the cycle link_up[p] is seen high after that until
+the cycle it is seen low. While a port is down its input takes no flits, its
+credit counters are zero and it returns no credits. Flits and credits that
+arrive while the port is down are ignored.
+
+When a port comes up its input advertises credits as in section 4.1, and its
+output starts from zero counters and waits for the neighbor's advertisement.
+When a port goes down, the open packet of each input VC is ended with an
+error (section 6), packets already granted to the output are discarded, and
+packets that later want the output are dropped at their input until the port
+is up again.
+
+5 Routing
+=========
+
+5.1 Identity and tables
+-----------------------
+
+The switch knows its own group G, its switch number W and the number of
+groups (SWITCH_ID and GROUP_COUNT). Each port has a role in the PORT_ROLE
+registers: endpoint, local, global or off. The port mask (PORT_MASK) takes
+ports out of every route.
+
+Every input routes with three tables in one of two banks.
+
+- The group table has 512 entries, one per group. An entry holds up to two
+  minimal ports toward that group (port0 with valid0, port1 with valid1) and
+  the minimal hop count.
+- The switch table has 32 entries, one per switch of the own group, each a
+  port with a valid bit.
+- The endpoint table has 64 entries, one per endpoint of this switch, each a
+  port with a valid bit.
+
+A port is usable when its entry is valid, the port exists (its number is
+below NUM_PORTS), it is not masked and its role is not off.
+
+5.2 Output port
+---------------
+
+The output port of a head depends on where the packet is.
+
+============================================  ==============  ===============
+Condition                                     Phase           Port
+============================================  ==============  ===============
+dst_group = G and dst_switch = W              Ejection        endpoint table
+                                                              [dst_endpoint]
+dst_group = G and dst_switch /= W             Destination     switch table
+                                                              [dst_switch]
+dst_group /= G, nonminimal, inter_group = G   Intermediate    group table
+                                                              [dst_group]
+dst_group /= G, nonminimal, inter_group /= G  Source          group table
+                                                              [inter_group]
+dst_group /= G, minimal                       Source          group table
+                                                              [dst_group]
+============================================  ==============  ===============
+
+From a group table entry the core takes port0 when it is usable and port1
+otherwise. From a switch or endpoint table entry it takes the port when it is
+usable. A packet with no usable port is dropped as unroutable (section 6).
+Ordered packets follow the same rule, so every packet of one flow takes the
+same port.
+
+5.3 Output VC
+-------------
+
+The output class is the packet's class. The output level follows from the
+role of the output port and the phase.
+
+=========  ============  ===========  =======
+Out role   Phase         Level        Rank
+=========  ============  ===========  =======
+endpoint   Ejection      0            7
+local      Source        L0, or L1    1, 2
+                         when revised
+global     Source        G0           3
+local      Intermediate  L2           4
+global     Intermediate  G1           5
+local      Destination   L3           6
+=========  ============  ===========  =======
+
+Any other combination (an ejection to a port that is not an endpoint, a
+destination phase toward a global port) is unroutable. The input rank is 0 on
+an endpoint input, 1, 2, 4 or 6 for levels 0 to 3 on a local input, and 3 or
+5 for levels 0 and 1 on a global input. A packet whose output rank is not
+above its input rank is dropped because no legal level is left.
+
+5.4 Bank swap
+-------------
+
+Software writes table entries only into the bank that no input uses, then
+writes BANK_CTRL to make it the active bank. Each input moves to the new bank
+at its next head, or at once when it holds no head in its route pipeline, so
+every packet is routed by exactly one bank and no packet is lost. BANK_CTRL
+reads back a done bit once every input uses the new bank. A table write to a
+bank that is the selected bank or that any input still uses gets SLVERR and
+changes nothing.
+
+6 Errors and link events
+========================
+
+Every error is counted in the port's counters and written to the error log
+(section 7.4). The outcomes are listed below.
+
+==============================  ============================================
+Event                           Outcome
+==============================  ============================================
+Bad head: length above 8,       The whole packet is dropped at intake and
+class not equal to VC bit 2,    its credits returned. Code BAD_HEAD.
+level not legal for the input
+role (endpoint 0, local 0 to
+3, global 0 and 1, off none),
+dst_group not below
+GROUP_COUNT, or on an
+endpoint input src_group not
+equal to G
+Unroutable                      Dropped at the input buffer read side,
+                                credits returned. Code UNROUTABLE.
+No higher rank                  Dropped at the read side, credits returned.
+                                Code NO_LEVEL.
+Flit with in_err                The packet leaves with out_err on its tail.
+                                Code LINK_ERR.
+Packet longer than its length   Flit length + 1 becomes the tail, with err.
+                                The flits after it, up to the link's tail,
+                                are dropped and their credits returned.
+                                Code LEN_LONG.
+Packet shorter than its length  The packet leaves short with err on its
+                                tail. Code LEN_SHORT.
+Head on a VC with an open       The open packet ends short with err, and the
+packet                          new head starts a packet. Code LEN_SHORT.
+Payload flit with no open       Dropped, credit returned. Code STRAY_FLIT.
+packet on its VC
+Pool overflow (a flit beyond    The flit is dropped and no credit is
+its pool's allocation)          returned. The packet ends with err. A head
+                                that overflows drops its whole packet.
+                                Code POOL_OVF.
+Input link down with a packet   The packet ends short with err on a tail
+open                            that the core adds. Code TRUNC_DOWN.
+Mid-packet timeout (RX_TIMEOUT  As for link down. Later flits of that packet
+cycles with no flit of an open  are strays. Code TRUNC_TIMEOUT.
+packet)
+Output link down                Granted packets for the output are
+                                discarded (code EPOCH_DISCARD) and release
+                                no credits. Packets for the output are
+                                dropped at their input while the port is
+                                down (code DROP_DOWN). After the port comes
+                                up, new packets wait until every discarded
+                                packet has drained.
+Credits beyond 512              The counter stays at 512. Code CREDIT_OVF.
+==============================  ============================================
+
+A packet that ends short has fewer flits than its length field gives. The
+core never pads it. The last flit that leaves is its tail and carries err.
+When the truncation happens after the last stored flit has left, the tail is
+an added flit with all data bits zero.
+
+7 Registers
+===========
+
+7.1 Access
+----------
+
+The AXI4-Lite slave takes one write and one read at a time. Each address
+channel accepts its next request after the response of the previous one has
+been taken. Write address and write data may arrive in either order or
+together. Registers are 32 bits wide and word aligned, and byte strobes are
+ignored (every write writes the whole register). An access to an address not
+in the map, a write to a read-only register, or a write that the register
+refuses gets SLVERR, reads return zero for it, and nothing changes. A read
+and a write that are accepted in the same cycle are both carried out, and the
+read returns the value before the write.
+
+7.2 Global registers
+--------------------
+
+The global registers are listed below. Reset values are in hexadecimal.
+
+=======  ===============  ====  ========  =======================================
+Offset   Name             Acc   Reset     Fields
+=======  ===============  ====  ========  =======================================
+0x0000   ID               RO    4d520001  Block identifier and version
+0x0004   BUILD            RO    -         7:0 TILE_DIM, 15:8 NUM_PORTS
+0x0010   SWITCH_ID        RW    0         8:0 group G, 20:16 switch W
+0x0014   GROUP_COUNT      RW    1         9:0 number of groups, 1 to 512
+0x0018   GNT_CAP          RW    1b        9:0 granted and unsent flits per
+                                          output, values below 18 act as 18
+0x001C   RX_TIMEOUT       RW    400       15:0 mid-packet timeout in cycles,
+                                          0 turns it off
+0x0020   BANK_CTRL        RW    0         0 selected bank (RW), 8 done (RO):
+                                          every input uses the selected bank
+0x0024   TBL_ADDR         RW    0         8:0 index, 17:16 table (0 group,
+                                          1 switch, 2 endpoint), 20 bank
+0x0028   TBL_DATA         WO    -         17:0 entry, written to TBL_ADDR in
+                                          every input's copy
+0x0030   IRQ_STATUS       W1C   0         0 error log not empty, 1 error log
+                                          overflow
+0x0034   IRQ_ENABLE       RW    0         Same bits, irq is the OR of enabled
+                                          status bits
+0x0040   ERRLOG_STATUS    RO    0         7:0 entries, 31:16 entries lost to
+                                          overflow (saturates)
+0x0044   ERRLOG_DATA      RO    0         Oldest entry (section 7.4)
+0x0048   ERRLOG_POP       WO    -         Any write removes the oldest entry
+0x0080   PORT_ROLE0       RW    0         Two bits per port, ports 0 to 15
+0x0084   PORT_ROLE1       RW    0         Ports 16 to 31
+0x0088   PORT_ROLE2       RW    0         Ports 32 to 47
+0x008C   PORT_ROLE3       RW    0         Ports 48 to 63
+0x0090   PORT_MASK_LO     RW    0         1 masks port n (ports 0 to 31)
+0x0094   PORT_MASK_HI     RW    0         Ports 32 to 63
+=======  ===============  ====  ========  =======================================
+
+Roles are 0 endpoint, 1 local, 2 global and 3 off, port n in bits 2n+1:2n of
+its register. Fields for ports that do not exist on a reduced build read as
+zero and ignore writes.
+
+A table entry has this format. In the group table, 5:0 is port0, 7 valid0,
+13:8 port1, 15 valid1 and 17:16 the minimal hop count. In the switch and
+endpoint tables, 5:0 is the port and 6 the valid bit. A write to TBL_DATA gets
+SLVERR when the bank in TBL_ADDR is the selected bank or is still used by any
+input, or when the index is beyond the table. TBL_DATA reads as zero, since
+the tables are not read back.
+
+7.3 Port registers
+------------------
+
+Each port p has a block of registers at 0x1000 + 0x40 p, listed below.
+
+=======  ===============  ====  ========  =======================================
+Offset   Name             Acc   Reset     Fields
+=======  ===============  ====  ========  =======================================
+0x00     PORT_CREDIT      RW    1800010   8:0 reserve R per VC, 25:16 shared
+                                          pool S
+0x04     PORT_STATUS      RO    -         0 port up, 1 link_reset, 2 bank in
+                                          use by this input
+0x08     CNT_FLITS_IN     RC    0         Flits taken from the input link
+0x0C     CNT_PKTS_IN      RC    0         Heads taken from the input link
+0x10     CNT_FLITS_OUT    RC    0         Flits sent on the output link
+0x14     CNT_PKTS_OUT     RC    0         Heads sent on the output link
+0x18     CNT_DROPS        RC    0         Packets dropped (BAD_HEAD,
+                                          UNROUTABLE, NO_LEVEL, DROP_DOWN,
+                                          EPOCH_DISCARD)
+0x1C     CNT_ERRORS       RC    0         Other error events of this port
+0x20     CNT_NONMIN       RC    0         Packets routed nonminimally
+0x24     CNT_REVISED      RC    0         Packets revised at this switch
+=======  ===============  ====  ========  =======================================
+
+Counters are 32 bits, saturate at all ones, and clear on any write (RC: read,
+clear on write). A write to PORT_CREDIT gets SLVERR when R is below 9, when
+8 R + S is above 512, or when the port is up. The new values take effect at
+the port's next link-up.
+
+7.4 Error log
+-------------
+
+The error log is a FIFO of 16 entries. Every error event of section 6 adds an
+entry. When the FIFO is full the entry is lost and the overflow count rises.
+An entry has this format: 31 valid, 27:24 code, 21:16 port, 10:8 VC. The codes
+are 1 BAD_HEAD, 2 LEN_LONG, 3 LEN_SHORT, 4 LINK_ERR, 5 POOL_OVF, 6 TRUNC_DOWN,
+7 TRUNC_TIMEOUT, 8 UNROUTABLE, 9 NO_LEVEL, 10 DROP_DOWN, 11 EPOCH_DISCARD,
+12 CREDIT_OVF and 13 STRAY_FLIT. When several ports raise events in one cycle
+their order in the log is free, and the log takes at least one event per
+cycle. ERRLOG_DATA reads as zero when the log is empty.
+
+8 Reset
+=======
+
+The core has one clock domain and one reset, so a reset always resets the
+whole core. While rst_n is low no port takes a transfer: no flit is taken, no
+credit is returned or counted, out_valid and out_cr_valid are low, every
+link_reset is high, and the AXI4-Lite ready outputs are low. Every register
+returns to its reset value, every buffer is emptied and every table keeps
+undefined contents. In the first cycle after rst_n rises the AXI4-Lite slave
+takes a request. A flit in that cycle is ignored, because every port is down
+until its link_up has been seen low and then high.
+
+9 Ordering and conflicts
+========================
+
+Where two requests meet on one resource the outcome is as follows.
+
+=========================================  ==================================
+Case                                       Outcome
+=========================================  ==================================
+Packets of one input VC for one output     Leave in arrival order.
+and output VC
+Packets of different input VCs, or for     Order is free.
+different outputs
+Ordered packets of one source, one         Arrive in order, because they take
+destination and one class                  one path and one VC.
+Two inputs for one output VC               The one whose request has waited
+                                           longer goes first. Equal waits go
+                                           round-robin.
+Credit returned in the cycle one is        Both count: the counter changes by
+consumed                                   the difference, also at zero.
+Table write against a bank swap            SLVERR while any input uses the
+                                           written bank, else written.
+A head in the cycle an input swaps         The head uses exactly one bank,
+                                           the old or the new.
+Output link down while a packet leaves     The rest of the packet is
+                                           discarded.
+Error events of several ports in one       Order in the error log is free.
+cycle
+=========================================  ==================================
+
+10 Performance
+==============
+
+The requirement figures and the make targets that measure them are listed
+below. Measured values are in the README.
+
+==========================================  ==========  =====================
+Figure                                      Target      Measured by
+==========================================  ==========  =====================
+Zero-load latency, head in to head out      24 cycles   make perf-latency
+Uniform random accepted throughput, 1 to 9  90 %        make perf-uniform
+flit packets, 20,000 cycles after 5,000
+Hot spot 63 to 1, 9-flit packets, longest   640 cycles  make perf-hotspot
+head wait
+==========================================  ==========  =====================
+
+Zero-load latency counts from the cycle a head is on in_valid to the cycle it
+is on out_valid. The hot-spot wait of a packet counts from the cycle it
+becomes its input's oldest packet for the hot output (its predecessor from
+that input has left, or it arrived when none was waiting) to the cycle its
+head leaves.
