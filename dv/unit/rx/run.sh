@@ -1,0 +1,20 @@
+#!/usr/bin/env bash
+# Builds and runs the intake and route pipeline unit test.
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${BUILD_DIR:-$root/build/rx/unit}
+seed=${SEED:-1}
+
+mkdir -p "$build"
+cd "$root"
+verilator --binary --timing --assert --x-initial unique --x-assign unique \
+  -j 2 -Wno-fatal +define+MR_TILE_DIM=2 \
+  --Mdir "$build" --top-module tb_rx -o tb_rx \
+  -f rtl/mr_if.f \
+  rtl/mr_rx_credit.sv rtl/mr_rx_event.sv rtl/mr_rx.sv \
+  rtl/mr_route.sv rtl/mr_adapt.sv rtl/mr_vcsel.sv \
+  rtl/chk/mr_rx_chk.sv rtl/chk/mr_route_chk.sv \
+  dv/unit/rx/tb_rx.sv
+
+"$build/tb_rx" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed"

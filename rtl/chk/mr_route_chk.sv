@@ -1,0 +1,122 @@
+// ============================================================================
+// mr_route_chk.sv : route pipeline stage order and table assertions
+// ============================================================================
+
+// One instance is bound to each stage of the route pipeline. Every stage
+// takes one head per cycle and hands it on one cycle later, so together the
+// three give one result per request, in order, three cycles after it.
+module mr_route_chk
+  import mr_pkg::*;
+#(
+    parameter int ADDR_BITS = 1
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 in_valid,
+    input logic [  VC_BITS-1:0] in_vc,
+    input logic                 out_valid,
+    input logic [  VC_BITS-1:0] out_vc,
+    input logic                 ram_wr_en,
+    input logic [ADDR_BITS-1:0] ram_wr_addr,
+    input logic                 ram_rd_en,
+    input logic [ADDR_BITS-1:0] ram_rd_addr,
+    input logic                 bank_idle,
+    input logic                 bank_request,
+    input logic                 bank_active
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // --------------------------------------------------------------------------
+  // Stage order
+  // --------------------------------------------------------------------------
+  logic [31:0] in_count_q;
+  logic [31:0] out_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_count_q  <= '0;
+      out_count_q <= '0;
+    end else begin
+      in_count_q  <= in_count_q + 32'(in_valid);
+      out_count_q <= out_count_q + 32'(out_valid);
+    end
+  end
+
+  a_one_result :
+  assert property (in_valid |=> out_valid && out_vc == $past(in_vc))
+  else $error("head on vc %0d lost or reordered in the stage", $past(in_vc));
+
+  a_no_extra :
+  assert property (!in_valid |=> !out_valid)
+  else $error("stage result without a request");
+
+  a_count :
+  assert property (out_count_q == in_count_q || out_count_q + 1 == in_count_q)
+  else $error("stage counts %0d requests and %0d results", in_count_q, out_count_q);
+
+  // --------------------------------------------------------------------------
+  // Table
+  // --------------------------------------------------------------------------
+  a_ram_collision :
+  assert property (ram_wr_en && ram_rd_en |-> ram_wr_addr != ram_rd_addr)
+  else $error("group table read and write of address %0h in one cycle", ram_rd_addr);
+
+  a_bank_swap :
+  assert property (bank_idle |=> bank_active == $past(bank_request))
+  else $error("idle port did not take the requested bank");
+
+endmodule
+
+bind mr_route mr_route_chk #(
+    .ADDR_BITS(GROUP_BITS + 1)
+) u_route_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (rtreq.valid),
+    .in_vc       (rtreq.in_vc),
+    .out_valid   (cand.valid),
+    .out_vc      (cand.in_vc),
+    .ram_wr_en   (group_wr_en),
+    .ram_wr_addr (group_wr_addr),
+    .ram_rd_en   (group_rd_en),
+    .ram_rd_addr (group_rd_addr),
+    .bank_idle   (!rtreq.valid),
+    .bank_request(cfg.tbl_bank),
+    .bank_active (cfg.active_bank)
+);
+
+bind mr_adapt mr_route_chk u_route_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (cand.valid),
+    .in_vc       (cand.in_vc),
+    .out_valid   (sel.valid),
+    .out_vc      (sel.in_vc),
+    .ram_wr_en   (1'b0),
+    .ram_wr_addr (1'b0),
+    .ram_rd_en   (1'b0),
+    .ram_rd_addr (1'b0),
+    .bank_idle   (1'b0),
+    .bank_request(1'b0),
+    .bank_active (1'b0)
+);
+
+bind mr_vcsel mr_route_chk u_route_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (sel.valid),
+    .in_vc       (sel.in_vc),
+    .out_valid   (rtres.valid),
+    .out_vc      (rtres.route.in_vc),
+    .ram_wr_en   (1'b0),
+    .ram_wr_addr (1'b0),
+    .ram_rd_en   (1'b0),
+    .ram_rd_addr (1'b0),
+    .bank_idle   (1'b0),
+    .bank_request(1'b0),
+    .bank_active (1'b0)
+);
