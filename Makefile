@@ -1,0 +1,106 @@
+# ============================================================================
+# Makefile : lint, elab, test, model and CI entry points
+# ============================================================================
+
+SHELL     := /bin/bash
+MAKEFLAGS += --no-print-directory
+
+# ----------------------------------------------------------------------------
+# Settings
+# ----------------------------------------------------------------------------
+
+# Lint tops. Left empty, every module in rtl/mr_*.sv and rtl/mem/*.sv is
+# linted as its own top.
+LINT_TOPS  ?=
+TOP        ?= mr_top
+ELAB_DIMS  ?= 2 8
+TEST_LIST  ?= dv/tests.txt
+KNOWN_LIST ?= dv/known_failures.txt
+
+# unit testbench build
+DIM        ?= 8
+SEED       ?= 1
+ARGS       ?=
+
+rtl_list = $(if $(filter 8,$(1)),rtl/mr_rtl.f,rtl/mr_td$(1).f)
+
+.PHONY: lint elab test model ci clean
+
+# ----------------------------------------------------------------------------
+# Checks
+# ----------------------------------------------------------------------------
+
+lint:
+	@scripts/lint.sh $(LINT_TOPS)
+
+elab:
+	@scripts/elab.sh $(TOP) $(ELAB_DIMS)
+
+test:
+	@scripts/run_tests.sh $(TEST_LIST) $(KNOWN_LIST)
+
+model:
+	@test -f model/run.sh || { echo "FAIL  model/run.sh is missing"; exit 1; }
+	@bash model/run.sh
+
+# ----------------------------------------------------------------------------
+# Unit testbench: make unit-<name> [DIM=2|4|8] [SEED=n] [ARGS=plusargs]
+# ----------------------------------------------------------------------------
+
+unit-%:
+	@test -f dv/unit/$*/tb_$*.sv || { echo "FAIL  dv/unit/$*/tb_$*.sv is missing"; exit 1; }
+	@mkdir -p build/unit
+	@verilator --binary --timing --assert -j 2 \
+	  --x-initial unique --x-assign unique \
+	  --top-module tb_$* -Mdir build/unit/$*_td$(DIM) -o sim \
+	  -f $(call rtl_list,$(DIM)) -f rtl/mr_chk.f \
+	  $(filter %_pkg.sv,$(sort $(wildcard dv/unit/$*/*.sv))) \
+	  $(filter-out %_pkg.sv,$(sort $(wildcard dv/unit/$*/*.sv))) \
+	  >build/unit/$*_td$(DIM).build.log 2>&1 \
+	  || { tail -n 30 build/unit/$*_td$(DIM).build.log; echo "FAIL  unit-$* build"; exit 1; }
+	@# Verilator ends a run with its own report lines starting with "- ", so
+	@# the PASS line is looked for above them.
+	@build/unit/$*_td$(DIM)/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) $(ARGS) 2>&1 \
+	  | tee build/unit/$*_td$(DIM).log; \
+	  rc=$${PIPESTATUS[0]}; \
+	  ((rc == 0)) || { echo "FAIL  unit-$* exit $$rc"; exit 1; }; \
+	  grep -v '^- ' build/unit/$*_td$(DIM).log | tail -n 1 | grep -q PASS \
+	  || { echo "FAIL  unit-$* ended without a PASS line"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# CI: lint and elab count as one check each, every test as one
+# ----------------------------------------------------------------------------
+
+ci:
+	@mkdir -p build/ci; \
+	pattern='^([0-9]+) passed, ([0-9]+) failed$$'; \
+	passed=0; \
+	failed=0; \
+	for check in lint test elab; do \
+	  echo "== $$check"; \
+	  case $$check in \
+	    lint) scripts/lint.sh $(LINT_TOPS) ;; \
+	    test) scripts/run_tests.sh $(TEST_LIST) $(KNOWN_LIST) ;; \
+	    elab) scripts/elab.sh $(TOP) $(ELAB_DIMS) ;; \
+	  esac 2>&1 | tee build/ci/$$check.log; \
+	  rc=$${PIPESTATUS[0]}; \
+	  summary=$$(tail -n 1 build/ci/$$check.log); \
+	  if [[ $$check == test ]]; then \
+	    if [[ $$summary =~ $$pattern ]]; then \
+	      passed=$$((passed + BASH_REMATCH[1])); \
+	      failed=$$((failed + BASH_REMATCH[2])); \
+	      ((rc == 0 || BASH_REMATCH[2] > 0)) || failed=$$((failed + 1)); \
+	    else \
+	      failed=$$((failed + 1)); \
+	    fi; \
+	  elif ((rc == 0)); then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	((failed == 0))
+
+clean:
+	rm -rf build

@@ -1,0 +1,6 @@
+// ============================================================================
+// mr_chk.f : bound checker modules, simulation and lint only
+// ============================================================================
+
+rtl/chk/mr_rx_chk.sv
+rtl/chk/mr_route_chk.sv
