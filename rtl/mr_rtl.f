@@ -12,3 +12,9 @@ rtl/mr_rx.sv
 rtl/mr_route.sv
 rtl/mr_adapt.sv
 rtl/mr_vcsel.sv
+rtl/mr_col_arb.sv
+rtl/mr_col_buf.sv
+rtl/mr_col_alloc.sv
+rtl/mr_col_out.sv
+rtl/mr_col.sv
+rtl/mr_tx.sv

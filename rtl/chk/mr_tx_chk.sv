@@ -1,0 +1,193 @@
+// ============================================================================
+// mr_tx_chk.sv : assertions for mr_tx
+// ============================================================================
+
+module mr_tx_chk
+  import mr_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     port_up,
+    input logic [  CREDIT_BITS-1:0] cnt_res     [NUM_VCS],
+    input logic [  CREDIT_BITS-1:0] cnt_shared,
+    input logic                     charge_valid,
+    input logic [      VC_BITS-1:0] charge_vc,
+    input logic                     charge_pool,
+    input logic [   FLITS_BITS-1:0] charge_flits,
+    input logic                     epoch,
+    input logic                     take_valid,
+    input logic                     take_ready,
+    input logic                     take_head,
+    input logic                     take_epoch,
+    input logic                     send,
+    input logic [   FLITS_BITS-1:0] pkt_sent,
+    input logic [     LEN_BITS-1:0] pkt_length,
+    input logic                     out_valid,
+    input logic [   FLIT_WIDTH-1:0] out_data,
+    input logic [      VC_BITS-1:0] out_vc,
+    input logic                     out_head,
+    input logic                     out_tail,
+    input logic                     out_err,
+    input logic                     out_pool,
+    input logic                     out_ready,
+    input logic                     cr_valid,
+    input logic [      VC_BITS-1:0] cr_vc,
+    input logic                     cr_pool,
+    input logic [CR_COUNT_BITS-1:0] cr_count,
+    input logic                     cr_ready,
+    input logic                     out_cr_valid,
+    input logic [      VC_BITS-1:0] out_cr_vc,
+    input logic                     out_cr_pool,
+    input logic [CR_COUNT_BITS-1:0] out_cr_count
+);
+
+  // --------------------------------------------------------------------------
+  // Counters
+  // --------------------------------------------------------------------------
+  logic [CREDIT_BITS-1:0] charge_count;
+
+  assign charge_count = (charge_pool == POOL_RESERVE) ? cnt_res[charge_vc] : cnt_shared;
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      charge_valid |-> CREDIT_BITS'(charge_flits) <= charge_count)
+  else $error("%m: charge beyond the counter");
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : gen_vc_chk
+    a_res_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(cnt_res[v]) <= IBUF_FLITS)
+    else $error("%m: VC %0d reserve counter past the limit", v);
+
+    a_res_down :
+    assert property (@(posedge clk) disable iff (!rst_n) !port_up |=> cnt_res[v] == '0)
+    else $error("%m: VC %0d reserve counter not held at zero", v);
+  end
+
+  a_shared_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(cnt_shared) <= IBUF_FLITS)
+  else $error("%m: shared counter past the limit");
+
+  a_shared_down :
+  assert property (@(posedge clk) disable iff (!rst_n) !port_up |=> cnt_shared == '0)
+  else $error("%m: shared counter not held at zero");
+
+  // --------------------------------------------------------------------------
+  // Output stage
+  // --------------------------------------------------------------------------
+  logic take;
+  logic link_move;
+  logic link_packet_q;
+
+  assign take      = take_valid && take_ready;
+  assign link_move = out_valid && out_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !port_up) begin
+      link_packet_q <= 1'b0;
+    end else if (link_move) begin
+      link_packet_q <= !out_tail;
+    end
+  end
+
+  a_down_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !port_up |-> take_ready)
+  else $error("%m: not ready while the link is down");
+
+  a_down_old :
+  assert property (@(posedge clk) disable iff (!rst_n) take && take_head && !port_up && !$past(
+      port_up
+  ) |-> take_epoch != epoch)
+  else $error("%m: current-epoch head arrived while the link was down");
+
+  a_down_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !port_up |=> !out_valid)
+  else $error("%m: flit on the link while it is down");
+
+  a_link_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready && port_up ##1 port_up |->
+      out_valid && $stable(
+      out_data
+  ) && $stable(
+      out_vc
+  ) && $stable(
+      out_head
+  ) && $stable(
+      out_tail
+  ) && $stable(
+      out_err
+  ) && $stable(
+      out_pool
+  ))
+  else $error("%m: link flit changed while stalled");
+
+  a_link_order :
+  assert property (@(posedge clk) disable iff (!rst_n) link_move |-> (out_head == !link_packet_q))
+  else $error("%m: packets interleaved on the link");
+
+  a_send_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send |-> 32'(pkt_sent) <= 32'(pkt_length) + 1)
+  else $error("%m: packet longer than its length");
+
+  a_send_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) send && take_head |-> take_epoch == epoch)
+  else $error("%m: old-epoch packet sent");
+
+  // --------------------------------------------------------------------------
+  // Credit return
+  // --------------------------------------------------------------------------
+  a_cr_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_ready)
+  else $error("%m: credit return not ready");
+
+  a_cr_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 1'b1 |-> (out_cr_valid == $past(
+      cr_valid
+  )) && (!out_cr_valid || ((out_cr_vc == $past(
+      cr_vc
+  )) && (out_cr_pool == $past(
+      cr_pool
+  )) && (out_cr_count == $past(
+      cr_count
+  )))))
+  else $error("%m: credit message not passed on");
+
+endmodule
+
+bind mr_tx mr_tx_chk u_mr_tx_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .port_up     (crret.port_up),
+    .cnt_res     (credit.cnt_res),
+    .cnt_shared  (credit.cnt_shared),
+    .charge_valid(credit.charge_valid),
+    .charge_vc   (credit.charge_vc),
+    .charge_pool (credit.charge_pool),
+    .charge_flits(credit.charge_flits),
+    .epoch       (credit.epoch),
+    .take_valid  (out.valid),
+    .take_ready  (out.ready),
+    .take_head   (out.flit.head),
+    .take_epoch  (out.flit.epoch),
+    .send        (send),
+    .pkt_sent    (pkt_sent),
+    .pkt_length  (pkt_length),
+    .out_valid   (out_valid),
+    .out_data    (out_data),
+    .out_vc      (out_vc),
+    .out_head    (out_head),
+    .out_tail    (out_tail),
+    .out_err     (out_err),
+    .out_pool    (out_pool),
+    .out_ready   (out_ready),
+    .cr_valid    (crret.valid),
+    .cr_vc       (crret.vc),
+    .cr_pool     (crret.pool),
+    .cr_count    (crret.count),
+    .cr_ready    (crret.ready),
+    .out_cr_valid(out_cr_valid),
+    .out_cr_vc   (out_cr_vc),
+    .out_cr_pool (out_cr_pool),
+    .out_cr_count(out_cr_count)
+);

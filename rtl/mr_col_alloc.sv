@@ -1,0 +1,349 @@
+// ============================================================================
+// mr_col_alloc.sv : output credit allocator, cap and epoch
+// ============================================================================
+
+module mr_col_alloc
+  import mr_pkg::*;
+#(
+    parameter int BLACKOUT = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // lanes of the column, by tile row
+    input mr_lane_t [NUM_VCS-1:0] lane[TILE_DIM],
+
+    // downstream credits and link
+    input logic [CREDIT_BITS-1:0] cnt_res   [NUM_VCS],
+    input logic [CREDIT_BITS-1:0] cnt_shared,
+    input logic                   port_up,
+    input logic [CREDIT_BITS-1:0] gnt_cap,
+
+    // grants, by tile row
+    output logic     gnt_valid[TILE_DIM],
+    output mr_cgnt_t gnt      [TILE_DIM],
+
+    // charge and epoch
+    output logic                  charge_valid,
+    output logic [   VC_BITS-1:0] charge_vc,
+    output logic                  charge_pool,
+    output logic [FLITS_BITS-1:0] charge_flits,
+    output logic                  epoch,
+
+    // hand-offs to mr_tx, one cycle after the transfer
+    input logic                  sent_valid,
+    input logic                  done_valid,
+    input logic                  done_epoch,
+    input logic [FLITS_BITS-1:0] done_refund
+);
+
+  // --------------------------------------------------------------------------
+  // Widths and limits
+  // --------------------------------------------------------------------------
+  localparam int MASK_DEPTH = BLACKOUT - 1;
+
+  localparam int UNSENT_BITS = CREDIT_BITS + 1;
+  localparam int HEADROOM_BITS = CREDIT_BITS + 2;
+  localparam int COUNT_BITS = CREDIT_BITS + 1;
+  localparam logic [CREDIT_BITS-1:0] CAP_MIN = CREDIT_BITS'(2 * MAX_PKT_FLITS);
+
+  // --------------------------------------------------------------------------
+  // Recent grants
+  // --------------------------------------------------------------------------
+  // Entry 0 is the grant decided in the previous cycle, now on gnt. Stage 1
+  // masks the lanes of every entry. Stage 2 also drops a stage 1 pick that
+  // names entry 0, because that grant was decided after the pick was made.
+  logic                 hist_valid_q[MASK_DEPTH];
+  logic [TILE_BITS-1:0] hist_row_q  [MASK_DEPTH];
+  logic [  VC_BITS-1:0] hist_vc_q   [MASK_DEPTH];
+  logic [  NUM_VCS-1:0] black       [  TILE_DIM];
+
+  always_comb begin
+    for (int r = 0; r < TILE_DIM; r++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        black[r][v] = 1'b0;
+        for (int k = 0; k < MASK_DEPTH; k++) begin
+          if (hist_valid_q[k] && (hist_row_q[k] == TILE_BITS'(r))
+              && (hist_vc_q[k] == VC_BITS'(v))) begin
+            black[r][v] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 1: oldest lane of each VC among the tiles
+  // --------------------------------------------------------------------------
+  logic     [  TILE_DIM-1:0] tile_req   [NUM_VCS];
+  logic     [  TILE_DIM-1:0] tile_valid [NUM_VCS];
+  logic     [  AGE_BITS-1:0] tile_age   [NUM_VCS] [TILE_DIM];
+  logic     [  TILE_DIM-1:0] tile_win   [NUM_VCS];
+  logic     [ TILE_BITS-1:0] tile_last_q[NUM_VCS];
+  mr_lane_t                  pick_lane  [NUM_VCS];
+  logic     [ TILE_BITS-1:0] pick_row   [NUM_VCS];
+  logic                      pick_alone [NUM_VCS];
+  logic     [FLITS_BITS-1:0] pick_one   [NUM_VCS];
+  logic     [FLITS_BITS-1:0] pick_two   [NUM_VCS];
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int r = 0; r < TILE_DIM; r++) begin
+        tile_valid[v][r] = lane[r][v].valid;
+        tile_req[v][r]   = lane[r][v].valid & ~black[r][v];
+        tile_age[v][r]   = lane[r][v].age;
+      end
+    end
+  end
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : gen_tile_arb
+    mr_col_arb #(
+        .N(TILE_DIM)
+    ) u_tile_arb (
+        .req  (tile_req[v]),
+        .age  (tile_age[v]),
+        .last (tile_last_q[v]),
+        .grant(tile_win[v])
+    );
+  end
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      pick_lane[v] = '0;
+      pick_row[v]  = '0;
+      for (int r = 0; r < TILE_DIM; r++) begin
+        pick_lane[v] = pick_lane[v] | (lane[r][v] & {$bits(mr_lane_t) {tile_win[v][r]}});
+        pick_row[v]  = pick_row[v] | (TILE_BITS'(r) & {TILE_BITS{tile_win[v][r]}});
+      end
+      pick_alone[v] = ((tile_valid[v] & ~tile_win[v]) == '0);
+      pick_one[v]   = FLITS_BITS'(pick_lane[v].length0) + 1'b1;
+      pick_two[v]   = pick_one[v] + FLITS_BITS'(pick_lane[v].length1) + 1'b1;
+    end
+  end
+
+  // Stage 1 registers
+  logic                  s1_valid_q [NUM_VCS];
+  logic [ TILE_BITS-1:0] s1_row_q   [NUM_VCS];
+  logic [ TILE_BITS-1:0] s1_local_q [NUM_VCS];
+  logic [  AGE_BITS-1:0] s1_age_q   [NUM_VCS];
+  logic [FLITS_BITS-1:0] s1_one_q   [NUM_VCS];
+  logic [FLITS_BITS-1:0] s1_two_q   [NUM_VCS];
+  logic                  s1_two_ok_q[NUM_VCS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        s1_valid_q[v]  <= 1'b0;
+        s1_row_q[v]    <= '0;
+        s1_local_q[v]  <= '0;
+        s1_age_q[v]    <= '0;
+        s1_one_q[v]    <= '0;
+        s1_two_q[v]    <= '0;
+        s1_two_ok_q[v] <= 1'b0;
+      end
+    end else begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        s1_valid_q[v] <= (tile_win[v] != '0);
+        s1_row_q[v] <= pick_row[v];
+        s1_local_q[v] <= pick_lane[v].in_local;
+        s1_age_q[v] <= pick_lane[v].age;
+        s1_one_q[v] <= pick_one[v];
+        s1_two_q[v] <= pick_two[v];
+        s1_two_ok_q[v] <= pick_lane[v].two_avail & ~pick_lane[v].contended & pick_alone[v];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 2: credits, cap and VC choice
+  // --------------------------------------------------------------------------
+  logic                            epoch_q;
+  logic        [   COUNT_BITS-1:0] cur_count_q;
+  logic        [   COUNT_BITS-1:0] old_count_q;
+  logic        [  UNSENT_BITS-1:0] unsent_q;
+  logic signed [HEADROOM_BITS-1:0] room_q;
+
+  logic                            drop_mode;
+  logic                            grant_mode;
+  logic        [      NUM_VCS-1:0] kill;
+  logic        [      NUM_VCS-1:0] res_one;
+  logic        [      NUM_VCS-1:0] res_two;
+  logic        [      NUM_VCS-1:0] shared_one;
+  logic        [      NUM_VCS-1:0] shared_two;
+  logic        [      NUM_VCS-1:0] fit_one;
+  logic        [      NUM_VCS-1:0] fit_two;
+  logic        [      NUM_VCS-1:0] eligible;
+  logic        [      NUM_VCS-1:0] vc_win;
+  logic        [      VC_BITS-1:0] vc_last_q;
+
+  assign drop_mode  = !port_up;
+  assign grant_mode = port_up && (old_count_q == '0);
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      kill[v] = hist_valid_q[0] && (hist_vc_q[0] == VC_BITS'(v)) && (hist_row_q[0] == s1_row_q[v]);
+      res_one[v] = (cnt_res[v] >= CREDIT_BITS'(s1_one_q[v]));
+      res_two[v] = (cnt_res[v] >= CREDIT_BITS'(s1_two_q[v]));
+      shared_one[v] = (cnt_shared >= CREDIT_BITS'(s1_one_q[v]));
+      shared_two[v] = (cnt_shared >= CREDIT_BITS'(s1_two_q[v]));
+      fit_one[v] = (res_one[v] | shared_one[v]) & (HEADROOM_BITS'(s1_one_q[v]) <= room_q);
+      fit_two[v] = s1_two_ok_q[v] & (res_two[v] | shared_two[v])
+          & (HEADROOM_BITS'(s1_two_q[v]) <= room_q);
+      eligible[v] = s1_valid_q[v] & ~kill[v]
+          & (drop_mode | (grant_mode & (fit_one[v] | fit_two[v])));
+    end
+  end
+
+  mr_col_arb #(
+      .N(NUM_VCS)
+  ) u_vc_arb (
+      .req  (eligible),
+      .age  (s1_age_q),
+      .last (vc_last_q),
+      .grant(vc_win)
+  );
+
+  // Decision
+  logic                  win_any;
+  logic [   VC_BITS-1:0] win_vc;
+  logic [ TILE_BITS-1:0] win_row;
+  logic [ TILE_BITS-1:0] win_local;
+  logic                  win_two;
+  logic                  win_pool;
+  logic [FLITS_BITS-1:0] win_flits;
+
+  always_comb begin
+    win_any   = (vc_win != '0);
+    win_vc    = '0;
+    win_row   = '0;
+    win_local = '0;
+    win_two   = 1'b0;
+    win_pool  = 1'b0;
+    win_flits = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      win_vc    = win_vc | (VC_BITS'(v) & {VC_BITS{vc_win[v]}});
+      win_row   = win_row | (s1_row_q[v] & {TILE_BITS{vc_win[v]}});
+      win_local = win_local | (s1_local_q[v] & {TILE_BITS{vc_win[v]}});
+      win_two   = win_two | (vc_win[v] & fit_two[v]);
+      win_pool  = win_pool | (vc_win[v] & (fit_two[v] ? !res_two[v] : !res_one[v]));
+      win_flits = win_flits | ((fit_two[v] ? s1_two_q[v] : s1_one_q[v]) & {FLITS_BITS{vc_win[v]}});
+    end
+    win_two = win_two & !drop_mode;
+  end
+
+  assign charge_valid = win_any && !drop_mode;
+  assign charge_vc    = win_vc;
+  assign charge_pool  = win_pool;
+  assign charge_flits = win_flits;
+
+  // --------------------------------------------------------------------------
+  // Grant register and pointers
+  // --------------------------------------------------------------------------
+  mr_cgnt_t                gnt_q;
+  logic     [TILE_DIM-1:0] gnt_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gnt_valid_q <= '0;
+      gnt_q       <= '0;
+      vc_last_q   <= '0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        tile_last_q[v] <= '0;
+      end
+      for (int k = 0; k < MASK_DEPTH; k++) begin
+        hist_valid_q[k] <= 1'b0;
+        hist_row_q[k]   <= '0;
+        hist_vc_q[k]    <= '0;
+      end
+    end else begin
+      for (int r = 0; r < TILE_DIM; r++) begin
+        gnt_valid_q[r] <= win_any && (win_row == TILE_BITS'(r));
+      end
+      gnt_q.vc       <= win_vc;
+      gnt_q.in_local <= win_local;
+      gnt_q.two      <= win_two;
+      gnt_q.pool     <= win_pool & ~drop_mode;
+      gnt_q.epoch    <= epoch_q;
+      gnt_q.drop     <= drop_mode;
+      gnt_q.deny     <= 1'b0;
+
+      if (win_any) begin
+        vc_last_q           <= win_vc;
+        tile_last_q[win_vc] <= win_row;
+      end
+
+      hist_valid_q[0] <= win_any;
+      hist_row_q[0]   <= win_row;
+      hist_vc_q[0]    <= win_vc;
+      for (int k = 1; k < MASK_DEPTH; k++) begin
+        hist_valid_q[k] <= hist_valid_q[k-1];
+        hist_row_q[k]   <= hist_row_q[k-1];
+        hist_vc_q[k]    <= hist_vc_q[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < TILE_DIM; r++) begin
+      gnt_valid[r] = gnt_valid_q[r];
+      gnt[r]       = gnt_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cap on granted and unsent flits
+  // --------------------------------------------------------------------------
+  // The headroom is kept in a register so that stage 2 only compares.
+  logic [CREDIT_BITS-1:0] cap;
+  logic [UNSENT_BITS-1:0] unsent_next;
+
+  assign cap = (gnt_cap > CAP_MIN) ? gnt_cap : CAP_MIN;
+  assign unsent_next = unsent_q + UNSENT_BITS'(charge_valid ? charge_flits : '0)
+      - UNSENT_BITS'(sent_valid) - UNSENT_BITS'(done_valid ? done_refund : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unsent_q <= '0;
+      room_q   <= HEADROOM_BITS'(CAP_MIN);
+    end else begin
+      unsent_q <= unsent_next;
+      room_q   <= $signed(HEADROOM_BITS'(cap)) - $signed(HEADROOM_BITS'(unsent_next));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Epoch and packets in flight
+  // --------------------------------------------------------------------------
+  logic                  port_up_q;
+  logic                  port_fall;
+  logic                  flip;
+  logic [COUNT_BITS-1:0] cur_after;
+  logic [COUNT_BITS-1:0] old_after;
+
+  assign port_fall = port_up_q && !port_up;
+  assign cur_after = cur_count_q + COUNT_BITS'(charge_valid) + COUNT_BITS'(charge_valid && win_two)
+      - COUNT_BITS'(done_valid && (done_epoch == epoch_q));
+  assign old_after = old_count_q - COUNT_BITS'(done_valid && (done_epoch != epoch_q));
+  assign flip = port_fall && (cur_after != '0);
+  assign epoch = epoch_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_up_q   <= 1'b0;
+      epoch_q     <= 1'b0;
+      cur_count_q <= '0;
+      old_count_q <= '0;
+    end else begin
+      port_up_q <= port_up;
+      if (flip) begin
+        epoch_q     <= !epoch_q;
+        cur_count_q <= '0;
+        old_count_q <= old_after + cur_after;
+      end else begin
+        cur_count_q <= cur_after;
+        old_count_q <= old_after;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,330 @@
+// ============================================================================
+// mr_tx.sv : downstream credits, output stage and credit return
+// ============================================================================
+
+module mr_tx
+  import mr_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+           mr_out_if.tx                        out,
+           mr_credit_if.tx                     credit,
+           mr_crret_if.tx                      crret,
+           mr_cfg_if.tx                        cfg,
+    output logic                               out_valid,
+    output logic           [   FLIT_WIDTH-1:0] out_data,
+    output logic           [      VC_BITS-1:0] out_vc,
+    output logic                               out_head,
+    output logic                               out_tail,
+    output logic                               out_err,
+    output logic                               out_pool,
+    input  logic                               out_ready,
+    input  logic                               in_cr_valid,
+    input  logic           [      VC_BITS-1:0] in_cr_vc,
+    input  logic                               in_cr_pool,
+    input  logic           [CR_COUNT_BITS-1:0] in_cr_count,
+    input  logic           [    CONG_BITS-1:0] in_cr_cong,
+    output logic                               out_cr_valid,
+    output logic           [      VC_BITS-1:0] out_cr_vc,
+    output logic                               out_cr_pool,
+    output logic           [CR_COUNT_BITS-1:0] out_cr_count,
+    output logic           [    CONG_BITS-1:0] out_cr_cong
+);
+
+  localparam int SUM_BITS = CREDIT_BITS + 2;
+  localparam logic [SUM_BITS-1:0] CREDIT_MAX = SUM_BITS'(IBUF_FLITS);
+
+  logic port_up;
+
+  // The allocator sees the link state in the same cycle as this unit.
+  assign port_up        = crret.port_up;
+  assign credit.port_up = crret.port_up;
+
+  // --------------------------------------------------------------------------
+  // Output stage
+  // --------------------------------------------------------------------------
+  logic                  out_valid_q;
+  logic                  out_free;
+  logic                  take;
+  logic                  stale_head;
+  logic                  drop_flit;
+  logic                  send;
+  logic                  in_packet_q;
+  logic                  discard_q;
+  logic [FLITS_BITS-1:0] sent_q;
+  logic [  LEN_BITS-1:0] length_q;
+  logic [   VC_BITS-1:0] vc_q;
+  logic                  pool_q;
+  logic [  LEN_BITS-1:0] pkt_length;
+  logic [   VC_BITS-1:0] pkt_vc;
+  logic                  pkt_pool;
+  logic [FLITS_BITS-1:0] pkt_sent;
+  logic [FLITS_BITS-1:0] pkt_short;
+
+  assign out_free   = !out_valid_q || out_ready;
+  assign stale_head = out.flit.head && (out.flit.epoch != credit.epoch);
+  assign drop_flit  = !port_up || discard_q || stale_head;
+  assign out.ready  = drop_flit || out_free;
+  assign take       = out.valid && out.ready;
+  assign send       = take && !drop_flit;
+
+  assign pkt_length = out.flit.head ? out.flit.length : length_q;
+  assign pkt_vc     = out.flit.head ? out.flit.vc : vc_q;
+  assign pkt_pool   = out.flit.head ? out.flit.pool : pool_q;
+  assign pkt_sent   = (out.flit.head ? '0 : sent_q) + 1'b1;
+  assign pkt_short  = FLITS_BITS'(pkt_length) + 1'b1 - pkt_sent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      in_packet_q <= 1'b0;
+      discard_q   <= 1'b0;
+      sent_q      <= '0;
+      length_q    <= '0;
+      vc_q        <= '0;
+      pool_q      <= 1'b0;
+    end else begin
+      if (!port_up) begin
+        out_valid_q <= 1'b0;
+      end else if (send) begin
+        out_valid_q <= 1'b1;
+      end else if (out_free) begin
+        out_valid_q <= 1'b0;
+      end
+
+      if (take) begin
+        in_packet_q <= !out.flit.tail;
+        discard_q   <= !out.flit.tail && drop_flit;
+        sent_q      <= pkt_sent;
+        if (out.flit.head) begin
+          length_q <= out.flit.length;
+          vc_q     <= out.flit.vc;
+          pool_q   <= out.flit.pool;
+        end
+      end else if (in_packet_q && !port_up) begin
+        discard_q <= 1'b1;
+      end
+    end
+  end
+
+  // Link flit register, payload unreset
+  logic [FLIT_WIDTH-1:0] data_q;
+  logic [   VC_BITS-1:0] link_vc_q;
+  logic                  head_q;
+  logic                  tail_q;
+  logic                  err_q;
+  logic                  link_pool_q;
+
+  always_ff @(posedge clk) begin
+    if (send) begin
+      data_q      <= out.flit.data;
+      link_vc_q   <= out.flit.vc;
+      head_q      <= out.flit.head;
+      tail_q      <= out.flit.tail;
+      err_q       <= out.flit.err;
+      link_pool_q <= out.flit.pool;
+    end
+  end
+
+  assign out_valid = out_valid_q;
+  assign out_data  = data_q;
+  assign out_vc    = link_vc_q;
+  assign out_head  = head_q;
+  assign out_tail  = tail_q;
+  assign out_err   = err_q;
+  assign out_pool  = link_pool_q;
+
+  // --------------------------------------------------------------------------
+  // Short packet refund
+  // --------------------------------------------------------------------------
+  logic                  refund_valid_q;
+  logic [   VC_BITS-1:0] refund_vc_q;
+  logic                  refund_pool_q;
+  logic [FLITS_BITS-1:0] refund_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refund_valid_q <= 1'b0;
+      refund_vc_q    <= '0;
+      refund_pool_q  <= 1'b0;
+      refund_count_q <= '0;
+    end else begin
+      refund_valid_q <= send && out.flit.tail && (pkt_short != '0);
+      refund_vc_q    <= pkt_vc;
+      refund_pool_q  <= pkt_pool;
+      refund_count_q <= pkt_short;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Credit counters
+  // --------------------------------------------------------------------------
+  // Returns and refunds are summed ahead of the charge, which is the late
+  // input, so only one subtract follows the allocator's decision.
+  logic [CREDIT_BITS-1:0] res_q       [NUM_VCS];
+  logic [CREDIT_BITS-1:0] shared_q;
+  logic [   SUM_BITS-1:0] res_sum     [NUM_VCS];
+  logic [   SUM_BITS-1:0] res_next    [NUM_VCS];
+  logic [   SUM_BITS-1:0] shared_sum;
+  logic [   SUM_BITS-1:0] shared_next;
+  logic [    NUM_VCS-1:0] res_over;
+  logic                   shared_over;
+  logic                   ret_valid;
+
+  assign ret_valid = in_cr_valid && port_up;
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      res_sum[v] = SUM_BITS'(res_q[v]);
+      if (ret_valid && (in_cr_pool == POOL_RESERVE) && (in_cr_vc == VC_BITS'(v))) begin
+        res_sum[v] = res_sum[v] + SUM_BITS'(in_cr_count);
+      end
+      if (refund_valid_q && (refund_pool_q == POOL_RESERVE) && (refund_vc_q == VC_BITS'(v))) begin
+        res_sum[v] = res_sum[v] + SUM_BITS'(refund_count_q);
+      end
+      res_next[v] = res_sum[v];
+      if (credit.charge_valid && (credit.charge_pool == POOL_RESERVE)
+          && (credit.charge_vc == VC_BITS'(v))) begin
+        res_next[v] = res_sum[v] - SUM_BITS'(credit.charge_flits);
+      end
+      res_over[v] = (res_next[v] > CREDIT_MAX);
+    end
+
+    shared_sum = SUM_BITS'(shared_q);
+    if (ret_valid && (in_cr_pool == POOL_SHARED)) begin
+      shared_sum = shared_sum + SUM_BITS'(in_cr_count);
+    end
+    if (refund_valid_q && (refund_pool_q == POOL_SHARED)) begin
+      shared_sum = shared_sum + SUM_BITS'(refund_count_q);
+    end
+    shared_next = shared_sum;
+    if (credit.charge_valid && (credit.charge_pool == POOL_SHARED)) begin
+      shared_next = shared_sum - SUM_BITS'(credit.charge_flits);
+    end
+    shared_over = (shared_next > CREDIT_MAX);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        res_q[v] <= '0;
+      end
+      shared_q <= '0;
+    end else if (!port_up) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        res_q[v] <= '0;
+      end
+      shared_q <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        res_q[v] <= res_over[v] ? CREDIT_BITS'(IBUF_FLITS) : CREDIT_BITS'(res_next[v]);
+      end
+      shared_q <= shared_over ? CREDIT_BITS'(IBUF_FLITS) : CREDIT_BITS'(shared_next);
+    end
+  end
+
+  assign credit.cnt_res    = res_q;
+  assign credit.cnt_shared = shared_q;
+
+  // Last congestion field of the link
+  // The congestion metric that reads it is not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CONG_BITS-1:0] link_cong_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_cong_q <= '0;
+    end else if (ret_valid) begin
+      link_cong_q <= in_cr_cong;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Events and strobes
+  // --------------------------------------------------------------------------
+  // One event leaves per cycle. An overflow that meets a discard waits in a
+  // one-entry slot, and further overflows while it waits are merged into it.
+  logic                 over_valid;
+  logic   [VC_BITS-1:0] over_vc;
+  logic                 discard_event;
+  logic                 pend_valid_q;
+  logic   [VC_BITS-1:0] pend_vc_q;
+  mr_ev_t               tx_ev_q;
+  logic                 flit_out_q;
+  logic                 pkt_out_q;
+
+  always_comb begin
+    over_valid = port_up && ((res_over != '0) || shared_over);
+    over_vc    = ret_valid ? in_cr_vc : refund_vc_q;
+    for (int v = NUM_VCS - 1; v >= 0; v--) begin
+      if (res_over[v]) begin
+        over_vc = VC_BITS'(v);
+      end
+    end
+  end
+
+  assign discard_event = take && out.flit.head && drop_flit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tx_ev_q      <= '0;
+      pend_valid_q <= 1'b0;
+      pend_vc_q    <= '0;
+      flit_out_q   <= 1'b0;
+      pkt_out_q    <= 1'b0;
+    end else begin
+      tx_ev_q <= '0;
+      if (discard_event) begin
+        tx_ev_q <= '{valid: 1'b1, code: EV_EPOCH_DISCARD, vc: out.flit.vc};
+        if (over_valid && !pend_valid_q) begin
+          pend_valid_q <= 1'b1;
+          pend_vc_q    <= over_vc;
+        end
+      end else if (over_valid) begin
+        tx_ev_q <= '{valid: 1'b1, code: EV_CREDIT_OVF, vc: over_vc};
+      end else if (pend_valid_q) begin
+        tx_ev_q      <= '{valid: 1'b1, code: EV_CREDIT_OVF, vc: pend_vc_q};
+        pend_valid_q <= 1'b0;
+      end
+
+      flit_out_q <= out_valid_q && out_ready && port_up;
+      pkt_out_q  <= out_valid_q && out_ready && port_up && head_q;
+    end
+  end
+
+  assign cfg.tx_ev       = tx_ev_q;
+  assign cfg.tx_flit_out = flit_out_q;
+  assign cfg.tx_pkt_out  = pkt_out_q;
+
+  // --------------------------------------------------------------------------
+  // Credit return
+  // --------------------------------------------------------------------------
+  logic                     cr_valid_q;
+  logic [      VC_BITS-1:0] cr_vc_q;
+  logic                     cr_pool_q;
+  logic [CR_COUNT_BITS-1:0] cr_count_q;
+
+  assign crret.ready = 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cr_valid_q <= 1'b0;
+      cr_vc_q    <= '0;
+      cr_pool_q  <= 1'b0;
+      cr_count_q <= '0;
+    end else begin
+      cr_valid_q <= crret.valid;
+      cr_vc_q    <= crret.vc;
+      cr_pool_q  <= crret.pool;
+      cr_count_q <= crret.count;
+    end
+  end
+
+  assign out_cr_valid = cr_valid_q;
+  assign out_cr_vc    = cr_vc_q;
+  assign out_cr_pool  = cr_pool_q;
+  assign out_cr_count = cr_count_q;
+  assign out_cr_cong  = '0;
+
+endmodule
