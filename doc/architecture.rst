@@ -79,6 +79,11 @@ error. The trunc strobe ends the open packet of trunc_vc with an error and no
 flit. It is never asserted for a VC with no open packet, and never in the same
 cycle as a write to the same VC.
 
+When a head arrives on a VC whose packet is still open, mr_rx first ends the
+open packet with trunc and writes the head one cycle later from a one-flit
+hold register. Flits behind it pass through the hold until the link leaves a
+gap, so intake then takes two cycles instead of one.
+
 mr_ibuf pulses free_valid once for every slot it releases, with the VC and
 pool tag that the flit was written with. A slot is released after its flit has
 been read for dispatch or when its packet is dropped.
@@ -166,7 +171,11 @@ output register and the link's out_ready.
 2.6 Credit return (mr_crret_if)
 -------------------------------
 
-mr_rx owns the receive credit accounting of its port and hands credit messages
+mr_rx owns the receive credit accounting of its port. A pool counts as full
+when its buffered flits plus its credits not yet returned reach its
+allocation, so that a sender that breaks credits between a release and the
+credit message still finds the pool full and the sum never passes the
+allocation. mr_rx also hands credit messages
 (VC, pool, count of 1 to 15) to the mr_tx of the same port, which puts them on
 the out_cr port in the next cycle with the congestion field. A message moves
 when valid and ready are both high. port_up is the link state of the port,
@@ -227,6 +236,21 @@ packet of the input for that row buffer. Drop packets go through the same read
 path without using the row bus. A packet that was truncated at intake ends
 with its last stored flit marked tail and err, or with an extra tail flit that
 carries err and zero data when the truncation came after that flit left.
+
+3.5 Denial
+----------
+
+Denial belongs to adaptive routing and is not built in this release. The
+rule is fixed here so that the lanes and grants already carry its fields.
+A request that has waited past the re-route timeout and whose packet has an
+alternate route is denied by its tile, not by the allocator. The tile checks
+every request it holds, including second entries of a slot and requests that
+are not presented on a lane, and denies one whose slot has no grant in
+flight. A denial clears the request like a grant and reaches the input as a
+grant with deny set, and the input moves the packet to its alternate. Denial
+in the tile is needed because a lane shows only the oldest request of a tile,
+so an ordered packet without an alternate would otherwise hide every younger
+request of the tile from the allocator.
 
 4 Pipeline and latency
 ======================

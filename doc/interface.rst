@@ -305,10 +305,12 @@ Head on a VC with an open       The open packet ends short with err, and the
 packet                          new head starts a packet. Code LEN_SHORT.
 Payload flit with no open       Dropped, credit returned. Code STRAY_FLIT.
 packet on its VC
-Pool overflow (a flit beyond    The flit is dropped and no credit is
-its pool's allocation)          returned. The packet ends with err. A head
-                                that overflows drops its whole packet.
-                                Code POOL_OVF.
+Pool overflow (a flit that      The flit is dropped and no credit is
+arrives while its pool's        returned. The packet ends with err. A head
+buffered flits plus credits     that overflows drops its whole packet.
+not yet returned equal the      Code POOL_OVF.
+pool's allocation, or while
+the buffer is full)
 Input link down with a packet   The packet ends short with err on a tail
 open                            that the core adds. Code TRUNC_DOWN.
 Mid-packet timeout (RX_TIMEOUT  As for link down. Later flits of that packet
@@ -361,14 +363,15 @@ Offset   Name             Acc   Reset     Fields
                                           output, values below 18 act as 18
 0x001C   RX_TIMEOUT       RW    400       15:0 mid-packet timeout in cycles,
                                           0 turns it off
-0x0020   BANK_CTRL        RW    0         0 selected bank (RW), 8 done (RO):
+0x0020   BANK_CTRL        RW    100       0 selected bank (RW), 8 done (RO):
                                           every input uses the selected bank
 0x0024   TBL_ADDR         RW    0         8:0 index, 17:16 table (0 group,
                                           1 switch, 2 endpoint), 20 bank
 0x0028   TBL_DATA         WO    -         17:0 entry, written to TBL_ADDR in
                                           every input's copy
-0x0030   IRQ_STATUS       W1C   0         0 error log not empty, 1 error log
-                                          overflow
+0x0030   IRQ_STATUS       W1C   0         0 error log not empty (RO, follows
+                                          the log), 1 error log overflow
+                                          (sticky, write 1 to clear)
 0x0034   IRQ_ENABLE       RW    0         Same bits, irq is the OR of enabled
                                           status bits
 0x0040   ERRLOG_STATUS    RO    0         7:0 entries, 31:16 entries lost to

@@ -18,3 +18,10 @@ rtl/mr_col_alloc.sv
 rtl/mr_col_out.sv
 rtl/mr_col.sv
 rtl/mr_tx.sv
+rtl/mr_csr_rrarb.sv
+rtl/mr_csr_sum.sv
+rtl/mr_csr_evq.sv
+rtl/mr_csr_counters.sv
+rtl/mr_csr_errlog.sv
+rtl/mr_csr_axi.sv
+rtl/mr_csr.sv

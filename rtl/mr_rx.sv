@@ -89,7 +89,7 @@ module mr_rx
     end
   end
 
-  assign link_reset    = link_reset_q;
+  assign link_reset    = link_reset_q || !rst_n;
   assign cfg.port_up   = port_up_q;
   assign crret.port_up = port_up_q;
 

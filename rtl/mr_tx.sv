@@ -126,7 +126,7 @@ module mr_tx
     end
   end
 
-  assign out_valid = out_valid_q;
+  assign out_valid = out_valid_q && rst_n;
   assign out_data  = data_q;
   assign out_vc    = link_vc_q;
   assign out_head  = head_q;
@@ -321,7 +321,7 @@ module mr_tx
     end
   end
 
-  assign out_cr_valid = cr_valid_q;
+  assign out_cr_valid = cr_valid_q && rst_n;
   assign out_cr_vc    = cr_vc_q;
   assign out_cr_pool  = cr_pool_q;
   assign out_cr_count = cr_count_q;
