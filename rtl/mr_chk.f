@@ -7,3 +7,4 @@ rtl/chk/mr_route_chk.sv
 rtl/chk/mr_col_chk.sv
 rtl/chk/mr_tx_chk.sv
 rtl/chk/mr_csr_chk.sv
+rtl/chk/mr_ibuf_chk.sv

@@ -12,6 +12,11 @@ rtl/mr_rx.sv
 rtl/mr_route.sv
 rtl/mr_adapt.sv
 rtl/mr_vcsel.sv
+rtl/mr_ibuf_store.sv
+rtl/mr_ibuf_route.sv
+rtl/mr_ibuf_window.sv
+rtl/mr_ibuf_dispatch.sv
+rtl/mr_ibuf.sv
 rtl/mr_col_arb.sv
 rtl/mr_col_buf.sv
 rtl/mr_col_alloc.sv

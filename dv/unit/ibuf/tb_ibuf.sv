@@ -1,0 +1,1091 @@
+// ============================================================================
+// tb_ibuf.sv : mr_ibuf unit testbench
+// ============================================================================
+
+module tb_ibuf;
+  import mr_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+  localparam int MAX_PKTS = 40000;
+  localparam int NUM_BUFS = NUM_CLASSES * TILE_DIM;
+  localparam int NUM_TARGETS = NUM_PORTS * NUM_VCS;
+  localparam int NUM_KEYS = NUM_VCS * NUM_TARGETS;
+  localparam int NUM_TAGS = NUM_VCS * WINDOW_K;
+
+  localparam int KIND_NORMAL = 0;
+  localparam int KIND_EARLY = 1;
+  localparam int KIND_TRUNC = 2;
+
+  localparam int FORM_NONE = 0;
+  localparam int FORM_TAIL = 1;
+  localparam int FORM_EXTRA = 2;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and the unit
+  // --------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  mr_wr_if wr ();
+  mr_rtres_if rtres ();
+  mr_row_if row ();
+  mr_cfg_if cfg ();
+
+  mr_ibuf dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .wr   (wr),
+      .rtres(rtres),
+      .row  (row),
+      .cfg  (cfg)
+  );
+
+  // --------------------------------------------------------------------------
+  // Packet table
+  // --------------------------------------------------------------------------
+  int npkts;
+  int p_vc               [   MAX_PKTS];
+  int p_len              [   MAX_PKTS];
+  int p_nflits           [   MAX_PKTS];
+  int p_kind             [   MAX_PKTS];
+  int p_trunc_delay      [   MAX_PKTS];
+  int p_drop             [   MAX_PKTS];
+  int p_port             [   MAX_PKTS];
+  int p_ovc              [   MAX_PKTS];
+  int p_igroup           [   MAX_PKTS];
+  bit p_nonmin           [   MAX_PKTS];
+  bit p_revised          [   MAX_PKTS];
+  bit p_pool             [   MAX_PKTS];
+  bit p_err              [   MAX_PKTS];
+
+  bit p_requested        [   MAX_PKTS];
+  bit p_granted          [   MAX_PKTS];
+  bit p_gdrop            [   MAX_PKTS];
+  bit p_gpool            [   MAX_PKTS];
+  bit p_gepoch           [   MAX_PKTS];
+  bit p_dispatched       [   MAX_PKTS];
+  bit p_done             [   MAX_PKTS];
+  int p_tag              [   MAX_PKTS];
+  int p_route_cyc        [   MAX_PKTS];
+  int p_req_cyc          [   MAX_PKTS];
+  int p_gnt_cyc          [   MAX_PKTS];
+  int p_head_cyc         [   MAX_PKTS];
+  int p_write_cyc        [   MAX_PKTS];
+  int p_ready_at         [   MAX_PKTS];
+  int p_form             [   MAX_PKTS];
+  int n_finished;
+
+  // --------------------------------------------------------------------------
+  // Model state
+  // --------------------------------------------------------------------------
+  int cyc;
+  int last_progress;
+  bit verbose;
+
+  // intake driver
+  int tx_q               [    NUM_VCS] [      $];
+  int cur_id             [    NUM_VCS];
+  int cur_k              [    NUM_VCS];
+  bit trunc_pending      [    NUM_VCS];
+  int trunc_at           [    NUM_VCS];
+  bit rx_en;
+  int gap_pct;
+  int writes;
+  int frees;
+  int reserved;
+  int max_occ;
+  int vc_occ             [    NUM_VCS];
+  int min_vc_occ_at_full;
+  int write_count        [    NUM_VCS] [      2];
+  int free_count         [    NUM_VCS] [      2];
+
+  // route pipeline, three cycles
+  bit rt_v               [          3];
+  int rt_id              [          3];
+
+  // tiles
+  int vc_list            [    NUM_VCS] [      $];
+  int vc_first           [    NUM_VCS];
+  int target_q           [NUM_TARGETS] [      $];
+  bit tag_busy           [   NUM_TAGS];
+  bit grant_en;
+  int gnt_min;
+  int gnt_max;
+  int two_pct;
+  int gdrop_pct;
+  int rb_count           [   NUM_BUFS];
+  bit drain_en;
+  int drain_pct;
+
+  // scoreboard
+  int key_q              [   NUM_KEYS] [      $];
+  int bus_id;
+  int bus_k;
+  int bus_age;
+  int bus_flits;
+  int ev_seen            [         16] [NUM_VCS];
+  int ev_expect          [         16] [NUM_VCS];
+  int cov_fill;
+  int cov_bypass;
+  int cov_fast;
+  int cov_two;
+  int cov_gdrop;
+  int cov_rdrop;
+  int cov_early;
+  int cov_form_tail;
+  int cov_form_extra;
+  int cov_slot_full;
+  int cov_queue_full;
+  int lat_rr_min;
+  int lat_rr_max;
+  int lat_gf_min;
+  int lat_gf_max;
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+  function automatic int urand(input int lo, input int hi);
+    return lo + int'($urandom_range(32'(hi - lo)));
+  endfunction
+
+  function automatic bit chance(input int pct);
+    return int'($urandom_range(99)) < pct;
+  endfunction
+
+  function automatic logic [31:0] mix(input int id, input int k, input int w);
+    logic [31:0] x;
+    x = 32'(id) * 32'h9E37_79B1 ^ 32'(k) * 32'h85EB_CA6B ^ 32'(w) * 32'hC2B2_AE35 ^ 32'h27D4_EB2F;
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B_3C6D;
+    x = x ^ (x >> 12);
+    return x;
+  endfunction
+
+  // flit as written by the intake
+  function automatic logic [FLIT_WIDTH-1:0] gen_data(input int id, input int k);
+    logic     [FLIT_WIDTH-1:0] data;
+    mr_head_t                  head;
+    for (int w = 0; w < FLIT_WIDTH / 32; w++) begin
+      data[w*32+:32] = mix(id, k, w);
+    end
+    data[95:64]  = 32'(id);
+    data[103:96] = 8'(k);
+    if (k == 0) begin
+      head                = mr_head_t'(data[HEAD_BITS-1:0]);
+      head.length         = LEN_BITS'(p_len[id]);
+      data[HEAD_BITS-1:0] = head;
+    end
+    return data;
+  endfunction
+
+  // flit as the row bus must carry it
+  function automatic logic [FLIT_WIDTH-1:0] expect_data(input int id, input int k);
+    logic     [FLIT_WIDTH-1:0] data;
+    mr_head_t                  head;
+    data = gen_data(id, k);
+    if (k == 0) begin
+      head                = mr_head_t'(data[HEAD_BITS-1:0]);
+      head.nonminimal     = p_nonmin[id];
+      head.inter_group    = GROUP_BITS'(p_igroup[id]);
+      head.revised        = p_revised[id];
+      data[HEAD_BITS-1:0] = head;
+    end
+    return data;
+  endfunction
+
+  function automatic int target_of(input int port, input int ovc);
+    return port * NUM_VCS + ovc;
+  endfunction
+
+  function automatic int buf_of(input int port, input int ovc);
+    return (ovc / 4) * TILE_DIM + port % TILE_DIM;
+  endfunction
+
+  function automatic int age_cap(input int cycles);
+    return (cycles > int'(AGE_MAX)) ? int'(AGE_MAX) : cycles;
+  endfunction
+
+  function automatic int occupancy();
+    return writes - frees;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Packet creation
+  // --------------------------------------------------------------------------
+  function automatic int add_pkt(input int vc, input int len, input int nflits, input int kind,
+                                 input int drop, input int port, input int ovc);
+    int id;
+    if (npkts >= MAX_PKTS) $fatal(1, "tb_ibuf: packet table full");
+    id                = npkts;
+    npkts             = npkts + 1;
+    p_vc[id]          = vc;
+    p_len[id]         = len;
+    p_nflits[id]      = nflits;
+    p_kind[id]        = kind;
+    p_trunc_delay[id] = chance(30) ? urand(20, 600) : urand(0, 20);
+    p_drop[id]        = drop;
+    p_port[id]        = port;
+    p_ovc[id]         = ovc;
+    p_igroup[id]      = urand(0, GROUP_ENTRIES - 1);
+    p_nonmin[id]      = chance(50);
+    p_revised[id]     = chance(50);
+    p_pool[id]        = chance(50);
+    p_err[id]         = (kind == KIND_NORMAL) && chance(5);
+    p_requested[id]   = 1'b0;
+    p_granted[id]     = 1'b0;
+    p_gdrop[id]       = 1'b0;
+    p_gpool[id]       = 1'b0;
+    p_gepoch[id]      = 1'b0;
+    p_dispatched[id]  = 1'b0;
+    p_done[id]        = 1'b0;
+    p_tag[id]         = -1;
+    p_route_cyc[id]   = -1;
+    p_req_cyc[id]     = -1;
+    p_gnt_cyc[id]     = -1;
+    p_head_cyc[id]    = -1;
+    p_write_cyc[id]   = -1;
+    p_ready_at[id]    = 0;
+    p_form[id]        = FORM_NONE;
+    if (drop == 1) ev_expect[EV_UNROUTABLE][vc]++;
+    if (drop == 2) ev_expect[EV_NO_LEVEL][vc]++;
+    if (drop != 0) begin
+      n_finished++;
+      cov_rdrop++;
+    end
+    tx_q[vc].push_back(id);
+    return id;
+  endfunction
+
+  function automatic int rand_pkt(input int vc, input int drop_pct, input int short_pct);
+    int len;
+    int nflits;
+    int kind;
+    int drop;
+    len    = urand(0, MAX_PKT_FLITS - 1);
+    nflits = len + 1;
+    kind   = KIND_NORMAL;
+    if (len > 0 && chance(short_pct)) begin
+      kind   = chance(50) ? KIND_EARLY : KIND_TRUNC;
+      nflits = urand(1, len);
+    end
+    drop = chance(drop_pct) ? urand(1, 2) : 0;
+    return add_pkt(vc, len, nflits, kind, drop, urand(0, NUM_PORTS - 1), urand(0, NUM_VCS - 1));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Model reset
+  // --------------------------------------------------------------------------
+  task automatic model_clear();
+    npkts      = 0;
+    n_finished = 0;
+    writes     = 0;
+    frees      = 0;
+    reserved   = 0;
+    max_occ    = 0;
+    bus_id     = -1;
+    bus_k      = 0;
+    bus_flits  = 0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      tx_q[v].delete();
+      vc_list[v].delete();
+      vc_first[v]      = 0;
+      cur_id[v]        = -1;
+      cur_k[v]         = 0;
+      trunc_pending[v] = 1'b0;
+      trunc_at[v]      = 0;
+      vc_occ[v]        = 0;
+      for (int pool = 0; pool < 2; pool++) begin
+        write_count[v][pool] = 0;
+        free_count[v][pool]  = 0;
+      end
+      for (int code = 0; code < 16; code++) begin
+        ev_seen[code][v]   = 0;
+        ev_expect[code][v] = 0;
+      end
+    end
+    for (int i = 0; i < 3; i++) begin
+      rt_v[i]  = 1'b0;
+      rt_id[i] = 0;
+    end
+    for (int t = 0; t < NUM_TARGETS; t++) target_q[t].delete();
+    for (int k = 0; k < NUM_KEYS; k++) key_q[k].delete();
+    for (int t = 0; t < NUM_TAGS; t++) tag_busy[t] = 1'b0;
+    for (int b = 0; b < NUM_BUFS; b++) rb_count[b] = 0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Request and flit checks
+  // --------------------------------------------------------------------------
+  task automatic take_request(input mr_req_t req);
+    int v;
+    int target;
+    int id;
+    v      = int'(req.tag) / WINDOW_K;
+    target = target_of(int'(req.out_port), int'(req.out_vc));
+    if (int'(req.out_port) >= NUM_PORTS) $fatal(1, "tb_ibuf: request for port %0d", req.out_port);
+    if (tag_busy[req.tag]) $fatal(1, "tb_ibuf: tag %0d requested twice before its grant", req.tag);
+
+    while (vc_first[v] < vc_list[v].size()
+           && (p_requested[vc_list[v][vc_first[v]]] || p_drop[vc_list[v][vc_first[v]]] != 0)) begin
+      vc_first[v]++;
+    end
+
+    // The request must be the oldest packet of its VC and target not yet requested.
+    id = -1;
+    for (int i = vc_first[v]; i < vc_list[v].size(); i++) begin
+      int c;
+      c = vc_list[v][i];
+      if (id < 0 && !p_requested[c] && p_drop[c] == 0 && target_of(
+              p_port[c], p_ovc[c]
+          ) == target) begin
+        id = c;
+      end
+    end
+    if (id < 0)
+      $fatal(
+          1, "tb_ibuf: cycle %0d request for VC %0d target %0d matches no packet", cyc, v, target
+      );
+    if (p_route_cyc[id] < 0 || p_route_cyc[id] >= cyc)
+      $fatal(1, "tb_ibuf: packet %0d requested before its route result", id);
+    if (int'(req.length) != p_len[id])
+      $fatal(
+          1, "tb_ibuf: packet %0d requested length %0d, head says %0d", id, req.length, p_len[id]
+      );
+    if (req.has_alt) $fatal(1, "tb_ibuf: request with has_alt");
+    if (target_q[target].size() >= 2)
+      $fatal(1, "tb_ibuf: third outstanding request for target %0d", target);
+    if (target_q[target].size() == 1) cov_slot_full++;
+
+    p_requested[id]   = 1'b1;
+    p_req_cyc[id]     = cyc;
+    p_tag[id]         = int'(req.tag);
+    p_ready_at[id]    = cyc + urand(gnt_min, gnt_max);
+    tag_busy[req.tag] = 1'b1;
+    target_q[target].push_back(id);
+
+    if (cyc - p_route_cyc[id] < lat_rr_min) lat_rr_min = cyc - p_route_cyc[id];
+    if (cyc - p_route_cyc[id] > lat_rr_max) lat_rr_max = cyc - p_route_cyc[id];
+  endtask
+
+  task automatic take_flit(input mr_fab_flit_t flit, input logic [TILE_BITS-1:0] col);
+    int id;
+    int k;
+    int b;
+    int key;
+    b = int'(flit.vc[VC_BITS-1]) * TILE_DIM + int'(col);
+    rb_count[b]++;
+    if (rb_count[b] > ROW_BUF_FLITS) $fatal(1, "tb_ibuf: row buffer %0d overflow", b);
+    bus_flits++;
+
+    if (flit.head) begin
+      if (bus_id >= 0) $fatal(1, "tb_ibuf: head while packet %0d is open on the row bus", bus_id);
+      id = int'(flit.data[95:64]);
+      if (id < 0 || id >= npkts) $fatal(1, "tb_ibuf: head with unknown packet %0d", id);
+      if (!p_granted[id] || p_gdrop[id] || p_drop[id] != 0)
+        $fatal(1, "tb_ibuf: packet %0d on the row bus without a send grant", id);
+      if (p_dispatched[id]) $fatal(1, "tb_ibuf: packet %0d dispatched twice", id);
+
+      key = p_vc[id] * NUM_TARGETS + target_of(p_port[id], p_ovc[id]);
+      while (key_q[key].size() != 0 && p_gdrop[key_q[key][0]]) void'(key_q[key].pop_front());
+      if (key_q[key].size() == 0 || key_q[key][0] != id)
+        $fatal(1, "tb_ibuf: packet %0d overtakes an older packet of its VC and target", id);
+      void'(key_q[key].pop_front());
+
+      // The packet sat in the window at least from request to grant, and at
+      // most since its head was written.
+      if (int'(flit.age) < age_cap(
+              p_gnt_cyc[id] - p_req_cyc[id]
+          ) || int'(flit.age) > age_cap(
+              cyc - p_write_cyc[id]
+          ))
+        $fatal(
+            1,
+            "tb_ibuf: packet %0d age %0d outside %0d..%0d",
+            id,
+            flit.age,
+            age_cap(
+                p_gnt_cyc[id] - p_req_cyc[id]
+            ),
+            age_cap(
+                cyc - p_write_cyc[id]
+            )
+        );
+      bus_age = int'(flit.age);
+      if (cyc - p_gnt_cyc[id] < lat_gf_min) lat_gf_min = cyc - p_gnt_cyc[id];
+      if (cyc - p_gnt_cyc[id] > lat_gf_max) lat_gf_max = cyc - p_gnt_cyc[id];
+      p_dispatched[id] = 1'b1;
+      p_head_cyc[id]   = cyc;
+      bus_id           = id;
+      bus_k            = 0;
+    end else begin
+      if (bus_id < 0) $fatal(1, "tb_ibuf: body flit outside a packet");
+      bus_k++;
+    end
+
+    id = bus_id;
+    k  = bus_k;
+    if (int'(flit.vc) != p_ovc[id] || int'(col) != p_port[id] % TILE_DIM
+        || int'(flit.lout) != p_port[id] / TILE_DIM || int'(flit.length) != p_len[id]
+        || flit.pool != p_gpool[id] || flit.epoch != p_gepoch[id] || int'(flit.age) != bus_age)
+      $fatal(1, "tb_ibuf: packet %0d flit %0d carries wrong routing fields", id, k);
+
+    if (k < p_nflits[id]) begin
+      bit last;
+      last = k == p_nflits[id] - 1;
+      if (flit.data != expect_data(id, k))
+        $fatal(1, "tb_ibuf: packet %0d flit %0d data mismatch", id, k);
+      if (flit.head != (k == 0)) $fatal(1, "tb_ibuf: packet %0d flit %0d head flag", id, k);
+      if (p_kind[id] == KIND_TRUNC) begin
+        if (last && flit.tail) begin
+          if (!flit.err) $fatal(1, "tb_ibuf: truncated packet %0d tail without err", id);
+          p_form[id] = FORM_TAIL;
+        end else if (flit.tail || flit.err) begin
+          $fatal(1, "tb_ibuf: packet %0d flit %0d tail or err too early", id, k);
+        end
+      end else begin
+        if (flit.tail != last) $fatal(1, "tb_ibuf: packet %0d flit %0d tail flag", id, k);
+        if (flit.err != (last && (p_err[id] || p_kind[id] == KIND_EARLY)))
+          $fatal(1, "tb_ibuf: packet %0d flit %0d err flag", id, k);
+      end
+    end else if (k == p_nflits[id] && p_kind[id] == KIND_TRUNC) begin
+      if (flit.data != '0 || flit.head || !flit.tail || !flit.err)
+        $fatal(1, "tb_ibuf: packet %0d closing flit malformed", id);
+      p_form[id] = FORM_EXTRA;
+    end else begin
+      $fatal(1, "tb_ibuf: packet %0d has too many flits", id);
+    end
+
+    if (flit.tail) begin
+      if (p_form[id] == FORM_TAIL) cov_form_tail++;
+      if (p_form[id] == FORM_EXTRA) cov_form_extra++;
+      if (p_kind[id] == KIND_EARLY) cov_early++;
+      if (verbose && p_kind[id] == KIND_TRUNC)
+        $display(
+            "trunc pkt %0d: delay %0d route %0d req %0d gnt %0d head %0d tail %0d form %0d",
+            id,
+            p_trunc_delay[id],
+            p_route_cyc[id],
+            p_req_cyc[id],
+            p_gnt_cyc[id],
+            p_head_cyc[id],
+            cyc,
+            p_form[id]
+        );
+      p_done[id] = 1'b1;
+      n_finished++;
+      bus_id = -1;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Stall report
+  // --------------------------------------------------------------------------
+  task automatic dump_state();
+    $display("tb_ibuf: cycle %0d occupancy %0d finished %0d of %0d grant_en %0d drain_en %0d", cyc,
+             occupancy(), n_finished, npkts, grant_en, drain_en);
+    for (int v = 0; v < NUM_VCS; v++) begin
+      $display("  VC %0d: tx_q %0d cur %0d k %0d trunc %0d", v, tx_q[v].size(), cur_id[v],
+               cur_k[v], trunc_pending[v]);
+    end
+    for (int t = 0; t < NUM_TARGETS; t++) begin
+      if (target_q[t].size() != 0) $display("  target %0d: %0d outstanding", t, target_q[t].size());
+    end
+    for (int b = 0; b < NUM_BUFS; b++) $display("  row buffer %0d: %0d", b, rb_count[b]);
+    for (int e = 0; e < NUM_TAGS; e++) begin
+      $display(
+          "  entry %0d: valid %0d routed %0d requested %0d granted %0d settle %0d slot %0d drop %0d port %0d vc %0d room_fit %0d",
+          e, dut.u_window.valid_q[e], dut.u_window.routed_q[e], dut.u_window.requested_q[e],
+          dut.u_window.granted_q[e], dut.u_window.settle_q[e], dut.u_window.slot_q[e],
+          dut.u_window.route_q[e].drop, dut.u_window.route_q[e].out_port,
+          dut.u_window.route_q[e].out_vc, dut.u_window.room_fit_q[e]);
+    end
+    $display("  engine active %0d prev %0d queue %0d", dut.u_dispatch.active_q,
+             dut.u_dispatch.prev_q, dut.u_dispatch.queue_count_q);
+    for (int v = 0; v < NUM_VCS; v++) begin
+      $display("  wait list %0d: any %0d head %0d", v, dut.u_route.wait_any_q[v],
+               dut.u_route.wait_head_q[v]);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Cycle models
+  // --------------------------------------------------------------------------
+  // Outputs of the cycle that just ended are taken first, then the inputs of
+  // the next cycle are driven.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr.wr_valid    <= 1'b0;
+      wr.wr_vc       <= '0;
+      wr.wr_data     <= '0;
+      wr.wr_head     <= 1'b0;
+      wr.wr_tail     <= 1'b0;
+      wr.wr_err      <= 1'b0;
+      wr.wr_pool     <= 1'b0;
+      wr.trunc_valid <= 1'b0;
+      wr.trunc_vc    <= '0;
+      rtres.valid    <= 1'b0;
+      rtres.route    <= '0;
+      for (int c = 0; c < TILE_DIM; c++) begin
+        row.gnt_valid[c] <= 1'b0;
+        row.gnt[c]       <= '0;
+        row.room_ret[c]  <= '0;
+      end
+      cyc <= 0;
+      last_progress = 0;
+    end else begin
+      logic [NUM_CLASSES-1:0] ret      [TILE_DIM];
+      int                     trunc_vc;
+      int                     pick;
+      int                     eligible [       $];
+
+      eligible.delete();
+
+      // ---- outputs of cycle cyc
+      if (wr.free_valid) begin
+        frees++;
+        vc_occ[wr.free_vc]--;
+        free_count[wr.free_vc][wr.free_pool]++;
+        if (free_count[wr.free_vc][wr.free_pool] > write_count[wr.free_vc][wr.free_pool])
+          $fatal(
+              1, "tb_ibuf: VC %0d pool %0d freed more slots than written", wr.free_vc, wr.free_pool
+          );
+      end
+      if (cfg.ibuf_ev.valid) ev_seen[cfg.ibuf_ev.code][cfg.ibuf_ev.vc]++;
+      if (row.req_valid) take_request(row.req);
+      if (row.flit_valid) take_flit(row.flit, row.flit_col);
+
+      // ---- route results for cycle cyc + 1
+      rtres.valid <= rt_v[2];
+      if (rt_v[2]) begin
+        mr_route_t route;
+        int        id;
+        id                = rt_id[2];
+        route.drop        = mr_drop_e'(p_drop[id]);
+        route.out_port    = PORT_BITS'(p_port[id]);
+        route.out_vc      = VC_BITS'(p_ovc[id]);
+        route.nonminimal  = p_nonmin[id];
+        route.inter_group = GROUP_BITS'(p_igroup[id]);
+        route.revised     = p_revised[id];
+        route.has_alt     = chance(30);
+        route.alt_port    = PORT_BITS'(urand(0, NUM_PORTS - 1));
+        route.alt_vc      = VC_BITS'(urand(0, NUM_VCS - 1));
+        route.in_vc       = VC_BITS'(p_vc[id]);
+        rtres.route <= route;
+        p_route_cyc[id] = cyc + 1;
+      end
+      rt_v[2]  = rt_v[1];
+      rt_id[2] = rt_id[1];
+      rt_v[1]  = rt_v[0];
+      rt_id[1] = rt_id[0];
+      rt_v[0]  = 1'b0;
+
+      // ---- intake for cycle cyc + 1
+      wr.wr_valid    <= 1'b0;
+      wr.trunc_valid <= 1'b0;
+      trunc_vc = -1;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (trunc_vc < 0 && trunc_pending[v] && trunc_at[v] <= cyc + 1) trunc_vc = v;
+      end
+      if (trunc_vc >= 0) begin
+        wr.trunc_valid <= 1'b1;
+        wr.trunc_vc    <= VC_BITS'(trunc_vc);
+        trunc_pending[trunc_vc] = 1'b0;
+      end
+
+      // Like the upstream sender, a packet starts only when the buffer can
+      // take all length + 1 flits that its head announces.
+      if (rx_en && occupancy() < IBUF_FLITS && !chance(gap_pct)) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          if (v != trunc_vc
+              && ((cur_id[v] >= 0)
+                  || (!trunc_pending[v] && tx_q[v].size() != 0
+                      && occupancy() + reserved + p_len[tx_q[v][0]] + 1 <= IBUF_FLITS))) begin
+            eligible.push_back(v);
+          end
+        end
+        if (eligible.size() != 0) begin
+          int v;
+          int id;
+          int k;
+          bit tail;
+          v = eligible[urand(0, eligible.size()-1)];
+          if (cur_id[v] < 0) begin
+            cur_id[v] = tx_q[v].pop_front();
+            cur_k[v]  = 0;
+            reserved  = reserved + p_len[cur_id[v]] + 1;
+          end
+          id   = cur_id[v];
+          k    = cur_k[v];
+          tail = p_kind[id] != KIND_TRUNC && k == p_nflits[id] - 1;
+          wr.wr_valid <= 1'b1;
+          wr.wr_vc    <= VC_BITS'(v);
+          wr.wr_data  <= gen_data(id, k);
+          wr.wr_head  <= k == 0;
+          wr.wr_tail  <= tail;
+          wr.wr_err   <= tail && (p_err[id] || p_kind[id] == KIND_EARLY);
+          wr.wr_pool  <= p_pool[id];
+          writes++;
+          reserved--;
+          vc_occ[v]++;
+          write_count[v][p_pool[id]]++;
+          if (occupancy() > max_occ) max_occ = occupancy();
+          if (occupancy() == IBUF_FLITS) begin
+            int lowest;
+            lowest = IBUF_FLITS;
+            for (int u = 0; u < NUM_VCS; u++) if (vc_occ[u] < lowest) lowest = vc_occ[u];
+            if (lowest > min_vc_occ_at_full) min_vc_occ_at_full = lowest;
+          end
+          if (k == 0) begin
+            p_write_cyc[id] = cyc + 1;
+            rt_v[0] = 1'b1;
+            rt_id[0] = id;
+            vc_list[v].push_back(id);
+            if (p_drop[id] == 0)
+              key_q[v*NUM_TARGETS+target_of(p_port[id], p_ovc[id])].push_back(id);
+          end
+          cur_k[v]++;
+          if (cur_k[v] == p_nflits[id]) begin
+            cur_id[v] = -1;
+            reserved  = reserved - (p_len[id] + 1 - p_nflits[id]);
+            if (p_kind[id] == KIND_TRUNC) begin
+              trunc_pending[v] = 1'b1;
+              trunc_at[v]      = cyc + 2 + p_trunc_delay[id];
+            end
+          end
+        end
+      end
+
+      // ---- grants for cycle cyc + 1
+      for (int c = 0; c < TILE_DIM; c++) begin
+        int cands[$];
+        cands.delete();
+        row.gnt_valid[c] <= 1'b0;
+        if (grant_en) begin
+          for (int t = 0; t < NUM_TARGETS; t++) begin
+            if ((t / NUM_VCS) % TILE_DIM == c && target_q[t].size() != 0
+                && p_ready_at[target_q[t][0]] <= cyc + 1) begin
+              cands.push_back(t);
+            end
+          end
+        end
+        if (cands.size() != 0) begin
+          mr_gnt_t grant;
+          int      t;
+          int      id0;
+          int      id1;
+          t           = cands[urand(0, cands.size()-1)];
+          id0         = target_q[t].pop_front();
+          id1         = -1;
+          grant       = '0;
+          grant.tag0  = TAG_BITS'(p_tag[id0]);
+          grant.pool  = chance(50);
+          grant.epoch = chance(50);
+          grant.drop  = chance(gdrop_pct);
+          if (target_q[t].size() != 0 && p_ready_at[target_q[t][0]] <= cyc + 1 && chance(
+                  two_pct
+              )) begin
+            id1        = target_q[t].pop_front();
+            grant.two  = 1'b1;
+            grant.tag1 = TAG_BITS'(p_tag[id1]);
+            cov_two++;
+          end
+          if (grant.drop) cov_gdrop++;
+          for (int n = 0; n < 2; n++) begin
+            int id;
+            id = (n == 0) ? id0 : id1;
+            if (id >= 0) begin
+              p_granted[id] = 1'b1;
+              p_gdrop[id] = grant.drop;
+              p_gpool[id] = grant.pool;
+              p_gepoch[id] = grant.epoch;
+              p_gnt_cyc[id] = cyc + 1;
+              tag_busy[p_tag[id]] = 1'b0;
+              if (grant.drop) begin
+                ev_expect[EV_DROP_DOWN][p_vc[id]]++;
+                n_finished++;
+              end
+            end
+          end
+          row.gnt_valid[c] <= 1'b1;
+          row.gnt[c]       <= grant;
+        end
+      end
+
+      // ---- row buffer drain for cycle cyc + 1
+      for (int c = 0; c < TILE_DIM; c++) ret[c] = '0;
+      if (drain_en) begin
+        for (int b = 0; b < NUM_BUFS; b++) begin
+          if (rb_count[b] > 0 && chance(drain_pct)) begin
+            rb_count[b]--;
+            ret[b%TILE_DIM][b/TILE_DIM] = 1'b1;
+          end
+        end
+      end
+      for (int c = 0; c < TILE_DIM; c++) row.room_ret[c] <= ret[c];
+
+      if (dut.u_route.fill_valid_q) cov_fill++;
+      if (dut.u_route.fill_valid_q && dut.u_route.bypass) cov_bypass++;
+      if (dut.u_window.fast_valid) cov_fast++;
+      if (dut.u_dispatch.queue_count_q == 2'd2) cov_queue_full++;
+
+      if (wr.free_valid || row.flit_valid || row.req_valid) last_progress = cyc;
+      if (cyc - last_progress > 5000) begin
+        dump_state();
+        $fatal(1, "tb_ibuf: no progress for 5000 cycles");
+      end
+      if (verbose && cyc % 1000 == 0) $display("tb_ibuf: cycle %0d", cyc);
+      cyc <= cyc + 1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Phase helpers
+  // --------------------------------------------------------------------------
+  task automatic settings(input int gap, input int gmin, input int gmax, input int two,
+                          input int gdrop, input int drain);
+    gap_pct   = gap;
+    gnt_min   = gmin;
+    gnt_max   = gmax;
+    two_pct   = two;
+    gdrop_pct = gdrop;
+    drain_pct = drain;
+  endtask
+
+  function automatic bit quiet();
+    bit idle;
+    idle = occupancy() == 0 && bus_id < 0 && n_finished == npkts;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (tx_q[v].size() != 0 || cur_id[v] >= 0 || trunc_pending[v]) idle = 1'b0;
+    end
+    for (int b = 0; b < NUM_BUFS; b++) if (rb_count[b] != 0) idle = 1'b0;
+    return idle;
+  endfunction
+
+  task automatic wait_quiet(input string phase, input int limit);
+    int start;
+    start = cyc;
+    while (!quiet()) begin
+      @(negedge clk);
+      if (cyc - start > limit) begin
+        $display("tb_ibuf: %s stuck: occupancy %0d, finished %0d of %0d, bus packet %0d", phase,
+                 occupancy(), n_finished, npkts, bus_id);
+        $fatal(1, "tb_ibuf: %s did not drain in %0d cycles", phase, limit);
+      end
+    end
+    repeat (4) @(negedge clk);
+    check_events(phase);
+  endtask
+
+  task automatic check_events(input string phase);
+    for (int code = 0; code < 16; code++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (ev_seen[code][v] != ev_expect[code][v])
+          $fatal(
+              1,
+              "tb_ibuf: %s event %0d VC %0d seen %0d, expected %0d",
+              phase,
+              code,
+              v,
+              ev_seen[code][v],
+              ev_expect[code][v]
+          );
+      end
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int pool = 0; pool < 2; pool++) begin
+        if (free_count[v][pool] != write_count[v][pool])
+          $fatal(
+              1,
+              "tb_ibuf: %s VC %0d pool %0d wrote %0d flits, freed %0d",
+              phase,
+              v,
+              pool,
+              write_count[v][pool],
+              free_count[v][pool]
+          );
+      end
+    end
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Phases
+  // --------------------------------------------------------------------------
+  int  lat_route_req;
+  int  lat_grant_flit;
+  real drain_rate;
+
+  // one packet on an idle unit
+  task automatic phase_zero_load();
+    int id;
+    settings(0, 3, 3, 0, 0, 100);
+    grant_en = 1'b1;
+    drain_en = 1'b1;
+    id = add_pkt(3, 2, 3, KIND_NORMAL, 0, NUM_PORTS - 1, 5);
+    wait_quiet("zero load", 200);
+    lat_route_req  = p_req_cyc[id] - p_route_cyc[id];
+    lat_grant_flit = p_head_cyc[id] - p_gnt_cyc[id];
+    $display(
+        "tb_ibuf: zero load: route result to request %0d cycles, grant to first flit %0d cycles",
+        lat_route_req, lat_grant_flit);
+    if (lat_route_req > 2) $fatal(1, "tb_ibuf: route result to request over 2 cycles");
+    if (lat_grant_flit > 2) $fatal(1, "tb_ibuf: grant to first flit over 2 cycles");
+  endtask
+
+  // Three packets to one row buffer with the drain held. The first ends
+  // short, its refund must let the second through, and the third must wait.
+  task automatic refund_case(input string name, input int vc, input int kind, input int stored,
+                             input int delay, input int sent, input bit hold_grants,
+                             input int want_form);
+    int first;
+    int second;
+    int third;
+    int room_left;
+    settings(0, 1, 1, 0, 0, 100);
+    drain_en = 1'b0;
+    grant_en = !hold_grants;
+    first = add_pkt(vc, 8, stored, kind, 0, 0, 1);
+    p_trunc_delay[first] = delay;
+    wait_cycles(stored + delay + 20);
+    grant_en  = 1'b1;
+    room_left = ROW_BUF_FLITS - sent;
+    second    = add_pkt(vc, room_left - 1, room_left, KIND_NORMAL, 0, 0, 1);
+    third     = add_pkt(vc, 0, 1, KIND_NORMAL, 0, 0, 1);
+    wait_cycles(80);
+    if (!p_done[first] || p_form[first] != want_form)
+      $fatal(
+          1,
+          "tb_ibuf: %s first packet done %0d form %0d, expected form %0d",
+          name,
+          p_done[first],
+          p_form[first],
+          want_form
+      );
+    if (!p_done[second])
+      $fatal(1, "tb_ibuf: %s refund did not free room for a %0d flit packet", name, room_left);
+    if (!p_granted[third] || p_dispatched[third])
+      $fatal(
+          1,
+          "tb_ibuf: %s third packet granted %0d dispatched %0d with the row buffer full",
+          name,
+          p_granted[third],
+          p_dispatched[third]
+      );
+    drain_en = 1'b1;
+    wait_quiet(name, 400);
+    $display("tb_ibuf: %s: %0d flits sent of 9 reserved, room refund checked", name, sent);
+  endtask
+
+  task automatic phase_refund();
+    refund_case("early tail", 0, KIND_EARLY, 2, 0, 2, 1'b0, FORM_NONE);
+    refund_case("truncation before dispatch", 1, KIND_TRUNC, 3, 2, 3, 1'b1, FORM_TAIL);
+    refund_case("truncation after dispatch", 2, KIND_TRUNC, 3, 40, 4, 1'b0, FORM_EXTRA);
+  endtask
+
+  // random traffic with holds, drops, truncation and two-tag grants
+  task automatic phase_random(input int count);
+    int made;
+    int start;
+    int load_pct;
+    settings(20, 1, 12, 50, 5, 70);
+    grant_en = 1'b1;
+    drain_en = 1'b1;
+    made     = 0;
+    start    = cyc;
+    load_pct = 60;
+    while (made < count) begin
+      if (cyc - start > 200 * count) $fatal(1, "tb_ibuf: random traffic stalled");
+      if ((cyc - start) % 1000 == 0) load_pct = chance(50) ? 60 : 2;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (tx_q[v].size() < 3 && made < count && chance(load_pct)) begin
+          void'(rand_pkt(v, 6, 20));
+          made++;
+        end
+      end
+      if (chance(2)) grant_en = !grant_en;
+      if (chance(2)) drain_en = !drain_en;
+      if (chance(1)) gap_pct = urand(0, 60);
+      wait_cycles(1);
+    end
+    grant_en = 1'b1;
+    drain_en = 1'b1;
+    wait_quiet("random", 20000);
+    $display(
+        "tb_ibuf: random: %0d packets in %0d cycles, peak occupancy %0d, route to request %0d..%0d, grant to flit %0d..%0d",
+        count, cyc - start, max_occ, lat_rr_min, lat_rr_max, lat_gf_min, lat_gf_max);
+  endtask
+
+  // fill all 512 slots with every VC holding at least a maximum packet
+  task automatic phase_full(input string name);
+    int total;
+    settings(0, 1, 6, 50, 0, 80);
+    grant_en           = 1'b0;
+    drain_en           = 1'b1;
+    max_occ            = occupancy();
+    min_vc_occ_at_full = 0;
+    total              = 0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      void'(add_pkt(v, 8, 9, KIND_NORMAL, 0, urand(0, NUM_PORTS - 1), urand(0, NUM_VCS - 1)));
+      total = total + 9;
+    end
+    while (total < IBUF_FLITS) begin
+      int len;
+      len = urand(0, MAX_PKT_FLITS - 1);
+      if (total + len + 1 > IBUF_FLITS) len = IBUF_FLITS - total - 1;
+      void'(add_pkt(
+          urand(
+              0, NUM_VCS - 1
+          ),
+          len,
+          len + 1,
+          KIND_NORMAL,
+          0,
+          urand(
+              0, NUM_PORTS - 1
+          ),
+          urand(
+              0, NUM_VCS - 1)
+      ));
+      total = total + len + 1;
+    end
+    wait_cycles(IBUF_FLITS + 100);
+    if (max_occ != IBUF_FLITS) $fatal(1, "tb_ibuf: %s reached only %0d slots", name, max_occ);
+    if (min_vc_occ_at_full < MAX_PKT_FLITS)
+      $fatal(1, "tb_ibuf: %s a VC held only %0d slots at full", name, min_vc_occ_at_full);
+    grant_en = 1'b1;
+    wait_quiet(name, 20000);
+    $display("tb_ibuf: %s: reached %0d slots, every VC held at least %0d", name, max_occ,
+             min_vc_occ_at_full);
+  endtask
+
+  // two VCs backlogged, grants prompt and row room always available
+  task automatic phase_two_vc(input int min_len, input int max_len, input real target);
+    int first_flit;
+    int flits_before;
+    int window;
+    int total;
+    int count;
+    settings(0, 1, 1, 50, 0, 100);
+    grant_en = 1'b0;
+    drain_en = 1'b1;
+    total    = 0;
+    count    = 0;
+    while (total < 470) begin
+      int len;
+      int vc;
+      int port;
+      int ovc;
+      len  = urand(min_len, max_len);
+      vc   = (count % 2 == 0) ? 1 : 6;
+      port = urand(0, NUM_PORTS - 1);
+      ovc  = urand(0, NUM_VCS - 1);
+      void'(add_pkt(vc, len, len + 1, KIND_NORMAL, 0, port, ovc));
+      total = total + len + 1;
+      count = count + 1;
+    end
+    wait_cycles(total + 50);
+    window       = 300;
+    flits_before = bus_flits;
+    grant_en     = 1'b1;
+    first_flit   = cyc;
+    while (bus_flits == flits_before) wait_cycles(1);
+    first_flit = cyc - first_flit;
+    wait_cycles(10);
+    flits_before = bus_flits;
+    wait_cycles(window);
+    drain_rate = real'(bus_flits - flits_before) / real'(window);
+    if (occupancy() < 40) $fatal(1, "tb_ibuf: two VC test ran out of backlog");
+    wait_quiet("two VC drain", 5000);
+    $display(
+        "tb_ibuf: two VC drain, %0d to %0d flit packets: %0.3f flits per cycle over %0d cycles",
+        min_len + 1, max_len + 1, drain_rate, window);
+    if (drain_rate < target) begin
+      $fatal(1, "tb_ibuf: two VC drain rate %0.3f below %0.2f", drain_rate, target);
+    end
+  endtask
+
+  // reset in mid-traffic, then the unit must work from a clean state
+  task automatic phase_reset();
+    settings(10, 1, 8, 50, 5, 70);
+    grant_en = 1'b1;
+    drain_en = 1'b1;
+    for (int n = 0; n < 200; n++) void'(rand_pkt(urand(0, NUM_VCS - 1), 6, 20));
+    wait_cycles(300);
+    if (occupancy() == 0) $fatal(1, "tb_ibuf: reset phase found the buffer empty");
+    $display("tb_ibuf: reset in mid-traffic with %0d slots in use", occupancy());
+    rst_n = 1'b0;
+    wait_cycles(3);
+    model_clear();
+    rst_n = 1'b1;
+    for (int n = 0; n < 300; n++) void'(rand_pkt(urand(0, NUM_VCS - 1), 6, 20));
+    wait_quiet("after reset", 20000);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    int count;
+    if (!$value$plusargs("pkts=%d", count)) count = 4000;
+    verbose        = $test$plusargs("verbose");
+    cov_fill       = 0;
+    cov_bypass     = 0;
+    cov_fast       = 0;
+    cov_two        = 0;
+    cov_gdrop      = 0;
+    cov_rdrop      = 0;
+    cov_early      = 0;
+    cov_form_tail  = 0;
+    cov_form_extra = 0;
+    cov_slot_full  = 0;
+    cov_queue_full = 0;
+    lat_rr_min     = 1000;
+    lat_rr_max     = 0;
+    lat_gf_min     = 1000;
+    lat_gf_max     = 0;
+    rx_en          = 1'b1;
+    grant_en       = 1'b0;
+    drain_en       = 1'b0;
+    settings(0, 1, 1, 0, 0, 100);
+    model_clear();
+
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+
+    phase_zero_load();
+    phase_refund();
+    phase_random(count);
+    phase_full("full buffer");
+    phase_two_vc(0, MAX_PKT_FLITS - 1, 0.95);
+    phase_two_vc(1, 1, 0.95);
+    // Single-flit packets are bound by the window turnover, so this run only
+    // reports the rate.
+    if ($test$plusargs("short_drain")) phase_two_vc(0, 0, 0.0);
+    phase_reset();
+    phase_full("full buffer at the end");
+
+    $display(
+        "tb_ibuf: coverage: window fills %0d (with route bypass %0d), fast starts %0d, queue full %0d",
+        cov_fill, cov_bypass, cov_fast, cov_queue_full);
+    $display(
+        "tb_ibuf: coverage: two-tag grants %0d, drop grants %0d, route drops %0d, second request to a target %0d",
+        cov_two, cov_gdrop, cov_rdrop, cov_slot_full);
+    $display("tb_ibuf: coverage: early tails %0d, truncation on last flit %0d, closing flits %0d",
+             cov_early, cov_form_tail, cov_form_extra);
+    if (cov_fill == 0 || cov_bypass == 0 || cov_fast == 0 || cov_queue_full == 0 || cov_two == 0
+        || cov_gdrop == 0 || cov_rdrop == 0 || cov_slot_full == 0 || cov_early == 0
+        || cov_form_tail == 0 || cov_form_extra == 0)
+      $fatal(1, "tb_ibuf: a coverage point was never hit");
+    $display("tb_ibuf: PASS (TILE_DIM %0d)", TILE_DIM);
+    $finish;
+  end
+
+endmodule

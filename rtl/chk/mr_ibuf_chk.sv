@@ -1,0 +1,358 @@
+// ============================================================================
+// mr_ibuf_chk.sv : assertions for mr_ibuf
+// ============================================================================
+
+module mr_ibuf_chk
+  import mr_pkg::*;
+#(
+    localparam int NUM_ENTRIES = NUM_VCS * WINDOW_K,
+    localparam int NUM_BUFS    = NUM_CLASSES * TILE_DIM
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // intake
+    input logic               wr_valid,
+    input logic [VC_BITS-1:0] wr_vc,
+    input logic               wr_head,
+    input logic               wr_tail,
+    input logic               trunc_valid,
+    input logic [VC_BITS-1:0] trunc_vc,
+    input logic               free_valid,
+
+    // store
+    input logic [SLOT_BITS-1:0] alloc_slot,
+    input logic                 release_valid,
+    input logic [SLOT_BITS-1:0] release_slot,
+    input logic                 rd_en,
+    input logic [SLOT_BITS-1:0] rd_addr,
+
+    // route results
+    input logic               rtres_valid,
+    input logic [VC_BITS-1:0] rtres_vc,
+
+    // window
+    input logic      [NUM_ENTRIES-1:0] entry_valid,
+    input logic      [NUM_ENTRIES-1:0] entry_routed,
+    input logic      [NUM_ENTRIES-1:0] entry_requested,
+    input logic      [NUM_ENTRIES-1:0] entry_granted,
+    input logic      [NUM_ENTRIES-1:0] route_hit,
+    input logic      [NUM_ENTRIES-1:0] entry_older    [NUM_ENTRIES],
+    input mr_route_t                   entry_route    [NUM_ENTRIES],
+    input logic      [  ROOM_BITS-1:0] room           [   NUM_BUFS],
+
+    // read engine
+    input logic [FLITS_BITS-1:0] engine_remain,
+    input logic                  engine_link,
+    input logic                  engine_drop,
+
+    // row interface
+    input logic                      req_valid,
+    input logic    [  PORT_BITS-1:0] req_out_port,
+    input logic    [    VC_BITS-1:0] req_out_vc,
+    input logic    [   TAG_BITS-1:0] req_tag,
+    input logic                      gnt_valid   [TILE_DIM],
+    input mr_gnt_t                   gnt         [TILE_DIM],
+    input logic    [NUM_CLASSES-1:0] room_ret    [TILE_DIM],
+    input logic                      flit_valid,
+    input logic                      flit_head,
+    input logic                      flit_tail,
+    input logic    [    VC_BITS-1:0] flit_vc,
+    input logic    [  TILE_BITS-1:0] flit_col
+);
+
+  // --------------------------------------------------------------------------
+  // Slot ownership shadow
+  // --------------------------------------------------------------------------
+  logic        [IBUF_FLITS-1:0] allocated;
+  int unsigned                  used;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      allocated <= '0;
+      used      <= 0;
+    end else begin
+      if (wr_valid) begin
+        allocated[alloc_slot] <= 1'b1;
+      end
+      if (release_valid) begin
+        allocated[release_slot] <= 1'b0;
+      end
+      used <= used + 32'(wr_valid) - 32'(release_valid);
+    end
+  end
+
+  a_write_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> used < IBUF_FLITS)
+  else $error("%m: write into a full buffer (free list popped empty)");
+
+  a_release_not_all_free :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> used > 0)
+  else $error("%m: free list pushed while full");
+
+  a_alloc_is_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !allocated[alloc_slot])
+  else $error("%m: slot %0d allocated twice", alloc_slot);
+
+  a_release_is_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> allocated[release_slot])
+  else $error("%m: released slot %0d was not allocated", release_slot);
+
+  a_read_is_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> allocated[rd_addr])
+  else $error("%m: read of free slot %0d", rd_addr);
+
+  a_read_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_en && wr_valid && (rd_addr == alloc_slot)))
+  else $error("%m: slot %0d read in the cycle it is written", rd_addr);
+
+  a_free_follows_release :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |=> free_valid)
+  else $error("%m: release without free_valid");
+
+  // --------------------------------------------------------------------------
+  // Intake rules
+  // --------------------------------------------------------------------------
+  logic [NUM_VCS-1:0] open_vcs;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_vcs <= '0;
+    end else begin
+      if (wr_valid) begin
+        open_vcs[wr_vc] <= !wr_tail;
+      end
+      if (trunc_valid) begin
+        open_vcs[trunc_vc] <= 1'b0;
+      end
+    end
+  end
+
+  a_head_on_closed_vc :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> (wr_head == !open_vcs[wr_vc]))
+  else $error("%m: VC %0d write breaks the one-open-packet rule", wr_vc);
+
+  a_trunc_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trunc_valid |-> open_vcs[trunc_vc] && !(wr_valid && (wr_vc == trunc_vc)))
+  else $error("%m: trunc of VC %0d without an open packet", trunc_vc);
+
+  // --------------------------------------------------------------------------
+  // Route results
+  // --------------------------------------------------------------------------
+  logic [VC_BITS-1:0] head_vcs[$];
+
+  always_ff @(posedge clk) begin
+    if (rst_n && wr_valid && wr_head) begin
+      head_vcs.push_back(wr_vc);
+    end
+    if (rst_n && rtres_valid && (head_vcs.size() != 0)) begin
+      void'(head_vcs.pop_front());
+    end
+    if (!rst_n) begin
+      head_vcs.delete();
+    end
+  end
+
+  a_result_has_head :
+  assert property (@(posedge clk) disable iff (!rst_n) rtres_valid |-> head_vcs.size() != 0)
+  else $error("%m: route result without a head");
+
+  a_result_vc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rtres_valid && (head_vcs.size() != 0) |-> rtres_vc == head_vcs[0])
+  else $error("%m: route result VC %0d does not match its head", rtres_vc);
+
+  a_result_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(route_hit))
+  else $error("%m: route result matches two window entries");
+
+  // A routed entry implies every older entry of its VC is routed, because
+  // results come in head order.
+  logic routed_in_order;
+
+  always_comb begin
+    routed_in_order = 1'b1;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int p = 0; p < WINDOW_K; p++) begin
+        for (int q = 0; q < WINDOW_K; q++) begin
+          if (entry_valid[v*WINDOW_K+p] && entry_valid[v*WINDOW_K+q]
+              && entry_routed[v*WINDOW_K+p] && !entry_routed[v*WINDOW_K+q]
+              && entry_older[v*WINDOW_K+p][v*WINDOW_K+q]) begin
+            routed_in_order = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_routed_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) routed_in_order)
+  else $error("%m: window entry routed before an older one");
+
+  // --------------------------------------------------------------------------
+  // Requests and grants
+  // --------------------------------------------------------------------------
+  // Outstanding requests per target, from the request and grant streams.
+  logic [1:0] pending_count;
+  logic       grant_tags_ok;
+  logic       grant_tags_unique;
+  logic       deny_clear;
+
+  always_comb begin
+    logic [NUM_ENTRIES-1:0] seen;
+    seen              = '0;
+    grant_tags_ok     = 1'b1;
+    grant_tags_unique = 1'b1;
+    deny_clear        = 1'b1;
+    for (int c = 0; c < TILE_DIM; c++) begin
+      if (gnt_valid[c]) begin
+        deny_clear = deny_clear && !gnt[c].deny;
+        if (seen[gnt[c].tag0]) grant_tags_unique = 1'b0;
+        seen[gnt[c].tag0] = 1'b1;
+        if (!(entry_valid[gnt[c].tag0] && entry_requested[gnt[c].tag0]
+              && !entry_granted[gnt[c].tag0])) begin
+          grant_tags_ok = 1'b0;
+        end
+        if (gnt[c].two) begin
+          if (seen[gnt[c].tag1]) grant_tags_unique = 1'b0;
+          seen[gnt[c].tag1] = 1'b1;
+          if (!(entry_valid[gnt[c].tag1] && entry_requested[gnt[c].tag1]
+                && !entry_granted[gnt[c].tag1])) begin
+            grant_tags_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    pending_count = '0;
+    if (req_valid) begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (entry_valid[e] && entry_requested[e] && !entry_granted[e]
+            && (entry_route[e].out_port == req_out_port)
+            && (entry_route[e].out_vc == req_out_vc)
+            && (TAG_BITS'(e) != req_tag)) begin
+          pending_count = pending_count + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_grant_tag_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_tags_ok)
+  else $error("%m: grant for a tag that is not requested or already granted");
+
+  a_grant_tag_once :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_tags_unique)
+  else $error("%m: one tag granted twice in a cycle");
+
+  a_no_deny :
+  assert property (@(posedge clk) disable iff (!rst_n) deny_clear)
+  else $error("%m: deny set on a grant");
+
+  a_request_slot_room :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> pending_count < 2'd2)
+  else $error("%m: third outstanding request for one target");
+
+  // --------------------------------------------------------------------------
+  // Row buffer room
+  // --------------------------------------------------------------------------
+  int occupancy[NUM_BUFS];
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      if (!rst_n) begin
+        occupancy[b] <= 0;
+      end else begin
+        occupancy[b] <= occupancy[b] - int'(room_ret[b%TILE_DIM][b/TILE_DIM])
+                        + int'(flit_valid && ({flit_vc[VC_BITS-1], flit_col} == (1 + TILE_BITS)'(b)));
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BUFS; b++) begin : gen_buf
+    a_room_range :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(room[b]) <= ROW_BUF_FLITS)
+    else $error("%m: row room %0d out of range", b);
+
+    a_row_buffer_room :
+    assert property (@(posedge clk) disable iff (!rst_n) occupancy[b] <= ROW_BUF_FLITS)
+    else $error("%m: flit into full row buffer %0d", b);
+  end
+
+  // --------------------------------------------------------------------------
+  // Row bus
+  // --------------------------------------------------------------------------
+  logic                 in_packet;
+  logic [  VC_BITS-1:0] packet_vc;
+  logic [TILE_BITS-1:0] packet_col;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet  <= 1'b0;
+      packet_vc  <= '0;
+      packet_col <= '0;
+    end else if (flit_valid) begin
+      in_packet  <= !flit_tail;
+      packet_vc  <= flit_vc;
+      packet_col <= flit_col;
+    end
+  end
+
+  a_flit_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) flit_valid |-> (flit_head == !in_packet))
+  else $error("%m: row bus packets interleave");
+
+  a_flit_same_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flit_valid && !flit_head |-> (flit_vc == packet_vc) && (flit_col == packet_col))
+  else $error("%m: packet changes target on the row bus");
+
+  a_packet_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_link && !engine_drop |-> engine_remain != '0)
+  else $error("%m: packet longer than its head length");
+
+endmodule
+
+bind mr_ibuf mr_ibuf_chk u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .wr_valid       (wr.wr_valid),
+    .wr_vc          (wr.wr_vc),
+    .wr_head        (wr.wr_head),
+    .wr_tail        (wr.wr_tail),
+    .trunc_valid    (wr.trunc_valid),
+    .trunc_vc       (wr.trunc_vc),
+    .free_valid     (wr.free_valid),
+    .alloc_slot     (u_store.alloc_slot),
+    .release_valid  (release_valid),
+    .release_slot   (look_slot),
+    .rd_en          (rd_en),
+    .rd_addr        (rd_addr),
+    .rtres_valid    (rtres.valid),
+    .rtres_vc       (rtres.route.in_vc),
+    .entry_valid    (entry_valid),
+    .entry_routed   (u_window.routed_q),
+    .entry_requested(u_window.requested_q),
+    .entry_granted  (u_window.granted_q),
+    .route_hit      (u_window.route_hit),
+    .entry_older    (u_window.older_q),
+    .entry_route    (u_window.route_q),
+    .room           (u_window.room_q),
+    .engine_remain  (u_dispatch.remain_q),
+    .engine_link    (u_dispatch.link_seen),
+    .engine_drop    (u_dispatch.cur_drop),
+    .req_valid      (req_valid),
+    .req_out_port   (req.out_port),
+    .req_out_vc     (req.out_vc),
+    .req_tag        (req.tag),
+    .gnt_valid      (row.gnt_valid),
+    .gnt            (row.gnt),
+    .room_ret       (row.room_ret),
+    .flit_valid     (flit_valid),
+    .flit_head      (flit.head),
+    .flit_tail      (flit.tail),
+    .flit_vc        (flit.vc),
+    .flit_col       (flit_col)
+);

@@ -1,0 +1,224 @@
+// ============================================================================
+// mr_ibuf.sv : per-port shared input buffer
+// ============================================================================
+
+module mr_ibuf
+  import mr_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+          mr_wr_if.ibuf    wr,
+          mr_rtres_if.ibuf rtres,
+          mr_row_if.ibuf   row,
+          mr_cfg_if.ibuf   cfg
+);
+
+  localparam int NUM_ENTRIES = NUM_VCS * WINDOW_K;
+  localparam int BUF_BITS = 1 + TILE_BITS;
+
+  // --------------------------------------------------------------------------
+  // Nets between the parts
+  // --------------------------------------------------------------------------
+  logic                           open_valid;
+  logic         [  SLOT_BITS-1:0] open_slot;
+  logic         [    VC_BITS-1:0] open_vc;
+  logic         [   LEN_BITS-1:0] open_length;
+
+  logic         [  SLOT_BITS-1:0] look_slot;
+  logic         [  SLOT_BITS-1:0] look_next;
+  logic                           look_linked;
+  logic                           look_tail;
+  logic                           look_cut;
+  logic                           look_err;
+  logic                           release_valid;
+  logic                           rd_en;
+  logic         [  SLOT_BITS-1:0] rd_addr;
+  logic         [ FLIT_WIDTH-1:0] rd_data;
+
+  logic         [NUM_ENTRIES-1:0] entry_valid;
+  logic                           enter_valid;
+  logic         [   TAG_BITS-1:0] enter_entry;
+  logic         [  SLOT_BITS-1:0] enter_slot;
+  logic         [   LEN_BITS-1:0] enter_length;
+  logic                           enter_routed;
+  mr_route_t                      enter_route;
+  logic                           enter_fresh;
+  logic                           result_valid;
+  logic         [  SLOT_BITS-1:0] result_slot;
+  mr_route_t                      result_route;
+
+  logic                           queue_space;
+  logic                           engine_idle;
+  logic                           queue_empty;
+  logic                           sel_push;
+  logic         [  SLOT_BITS-1:0] sel_slot;
+  logic         [   LEN_BITS-1:0] sel_length;
+  mr_route_t                      sel_route;
+  logic                           sel_pool;
+  logic                           sel_epoch;
+  logic         [   AGE_BITS-1:0] sel_age;
+  logic                           sel_down;
+  logic                           fast_valid;
+  logic         [  SLOT_BITS-1:0] fast_slot;
+  logic         [   LEN_BITS-1:0] fast_length;
+  mr_route_t                      fast_route;
+  logic                           fast_pool;
+  logic                           fast_epoch;
+  logic         [   AGE_BITS-1:0] fast_age;
+  logic                           refund_valid;
+  logic         [   BUF_BITS-1:0] refund_buf;
+  logic         [ FLITS_BITS-1:0] refund_flits;
+
+  logic                           req_valid;
+  mr_req_t                        req;
+  logic                           flit_valid;
+  mr_fab_flit_t                   flit;
+  logic         [  TILE_BITS-1:0] flit_col;
+  mr_ev_t                         ibuf_ev;
+
+  // --------------------------------------------------------------------------
+  // Store
+  // --------------------------------------------------------------------------
+  mr_ibuf_store u_store (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr           (wr),
+      .open_valid   (open_valid),
+      .open_slot    (open_slot),
+      .open_vc      (open_vc),
+      .open_length  (open_length),
+      .look_slot    (look_slot),
+      .look_next    (look_next),
+      .look_linked  (look_linked),
+      .look_tail    (look_tail),
+      .look_cut     (look_cut),
+      .look_err     (look_err),
+      .release_valid(release_valid),
+      .rd_en        (rd_en),
+      .rd_addr      (rd_addr),
+      .rd_data      (rd_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Descriptors and window fill
+  // --------------------------------------------------------------------------
+  mr_ibuf_route u_route (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .open_valid  (open_valid),
+      .open_slot   (open_slot),
+      .open_vc     (open_vc),
+      .open_length (open_length),
+      .rtres       (rtres),
+      .entry_valid (entry_valid),
+      .enter_valid (enter_valid),
+      .enter_entry (enter_entry),
+      .enter_slot  (enter_slot),
+      .enter_length(enter_length),
+      .enter_routed(enter_routed),
+      .enter_route (enter_route),
+      .enter_fresh (enter_fresh),
+      .result_valid(result_valid),
+      .result_slot (result_slot),
+      .result_route(result_route)
+  );
+
+  // --------------------------------------------------------------------------
+  // Window
+  // --------------------------------------------------------------------------
+  mr_ibuf_window u_window (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enter_valid (enter_valid),
+      .enter_entry (enter_entry),
+      .enter_slot  (enter_slot),
+      .enter_length(enter_length),
+      .enter_routed(enter_routed),
+      .enter_route (enter_route),
+      .enter_fresh (enter_fresh),
+      .result_valid(result_valid),
+      .result_slot (result_slot),
+      .result_route(result_route),
+      .entry_valid (entry_valid),
+      .req_valid   (req_valid),
+      .req         (req),
+      .gnt_valid   (row.gnt_valid),
+      .gnt         (row.gnt),
+      .room_ret    (row.room_ret),
+      .queue_space (queue_space),
+      .engine_idle (engine_idle),
+      .queue_empty (queue_empty),
+      .sel_push    (sel_push),
+      .sel_slot    (sel_slot),
+      .sel_length  (sel_length),
+      .sel_route   (sel_route),
+      .sel_pool    (sel_pool),
+      .sel_epoch   (sel_epoch),
+      .sel_age     (sel_age),
+      .sel_down    (sel_down),
+      .fast_valid  (fast_valid),
+      .fast_slot   (fast_slot),
+      .fast_length (fast_length),
+      .fast_route  (fast_route),
+      .fast_pool   (fast_pool),
+      .fast_epoch  (fast_epoch),
+      .fast_age    (fast_age),
+      .refund_valid(refund_valid),
+      .refund_buf  (refund_buf),
+      .refund_flits(refund_flits)
+  );
+
+  // --------------------------------------------------------------------------
+  // Read engine
+  // --------------------------------------------------------------------------
+  mr_ibuf_dispatch u_dispatch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sel_push     (sel_push),
+      .sel_slot     (sel_slot),
+      .sel_length   (sel_length),
+      .sel_route    (sel_route),
+      .sel_pool     (sel_pool),
+      .sel_epoch    (sel_epoch),
+      .sel_age      (sel_age),
+      .sel_down     (sel_down),
+      .fast_valid   (fast_valid),
+      .fast_slot    (fast_slot),
+      .fast_length  (fast_length),
+      .fast_route   (fast_route),
+      .fast_pool    (fast_pool),
+      .fast_epoch   (fast_epoch),
+      .fast_age     (fast_age),
+      .queue_space  (queue_space),
+      .engine_idle  (engine_idle),
+      .queue_empty  (queue_empty),
+      .look_slot    (look_slot),
+      .look_next    (look_next),
+      .look_linked  (look_linked),
+      .look_tail    (look_tail),
+      .look_cut     (look_cut),
+      .look_err     (look_err),
+      .release_valid(release_valid),
+      .rd_en        (rd_en),
+      .rd_addr      (rd_addr),
+      .rd_data      (rd_data),
+      .flit_valid   (flit_valid),
+      .flit         (flit),
+      .flit_col     (flit_col),
+      .refund_valid (refund_valid),
+      .refund_buf   (refund_buf),
+      .refund_flits (refund_flits),
+      .ibuf_ev      (ibuf_ev)
+  );
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign row.req_valid  = req_valid;
+  assign row.req        = req;
+  assign row.flit_valid = flit_valid;
+  assign row.flit       = flit;
+  assign row.flit_col   = flit_col;
+  assign cfg.ibuf_ev    = ibuf_ev;
+
+endmodule

@@ -1,0 +1,299 @@
+// ============================================================================
+// mr_ibuf_dispatch.sv : input buffer read engine, row bus and drop path
+// ============================================================================
+
+module mr_ibuf_dispatch
+  import mr_pkg::*;
+#(
+    localparam int BUF_BITS = 1 + TILE_BITS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // packet from the window choice
+    input logic                      sel_push,
+    input logic      [SLOT_BITS-1:0] sel_slot,
+    input logic      [ LEN_BITS-1:0] sel_length,
+    input mr_route_t                 sel_route,
+    input logic                      sel_pool,
+    input logic                      sel_epoch,
+    input logic      [ AGE_BITS-1:0] sel_age,
+    input logic                      sel_down,
+
+    // packet started at once by a grant
+    input logic                      fast_valid,
+    input logic      [SLOT_BITS-1:0] fast_slot,
+    input logic      [ LEN_BITS-1:0] fast_length,
+    input mr_route_t                 fast_route,
+    input logic                      fast_pool,
+    input logic                      fast_epoch,
+    input logic      [ AGE_BITS-1:0] fast_age,
+
+    output logic queue_space,
+    output logic engine_idle,
+    output logic queue_empty,
+
+    // slot lookup and release
+    output logic [SLOT_BITS-1:0] look_slot,
+    input  logic [SLOT_BITS-1:0] look_next,
+    input  logic                 look_linked,
+    input  logic                 look_tail,
+    input  logic                 look_cut,
+    input  logic                 look_err,
+    output logic                 release_valid,
+
+    // flit read
+    output logic                  rd_en,
+    output logic [ SLOT_BITS-1:0] rd_addr,
+    input  logic [FLIT_WIDTH-1:0] rd_data,
+
+    // row bus
+    output logic                         flit_valid,
+    output mr_fab_flit_t                 flit,
+    output logic         [TILE_BITS-1:0] flit_col,
+
+    // unused room of a packet that ended short
+    output logic                  refund_valid,
+    output logic [  BUF_BITS-1:0] refund_buf,
+    output logic [FLITS_BITS-1:0] refund_flits,
+
+    output mr_ev_t ibuf_ev
+);
+
+  // The alternate route and input VC travel with the packet but are not
+  // read here in this release.
+  /* verilator lint_off UNUSEDSIGNAL */
+  typedef struct packed {
+    logic [SLOT_BITS-1:0] slot;
+    logic [LEN_BITS-1:0]  length;
+    mr_route_t            route;
+    logic                 pool;
+    logic                 epoch;
+    logic [AGE_BITS-1:0]  age;
+    logic                 down;
+  } pkt_t;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic is_drop(input logic down, input mr_drop_e drop);
+    return down || (drop != DROP_NONE);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Dispatch queue
+  // --------------------------------------------------------------------------
+  // Two chosen packets wait here, so the choice of the next packet overlaps
+  // the last flits of the current one. Their room is already reserved.
+  localparam int QUEUE_DEPTH = 2;
+
+  pkt_t       queue_q       [QUEUE_DEPTH];
+  logic       queue_rd_q;
+  logic       queue_wr_q;
+  logic [1:0] queue_count_q;
+  pkt_t       sel_pkt;
+  pkt_t       fast_pkt;
+
+  assign queue_space = queue_count_q != 2'(QUEUE_DEPTH);
+  assign queue_empty = queue_count_q == '0;
+
+  always_comb begin
+    sel_pkt.slot    = sel_slot;
+    sel_pkt.length  = sel_length;
+    sel_pkt.route   = sel_route;
+    sel_pkt.pool    = sel_pool;
+    sel_pkt.epoch   = sel_epoch;
+    sel_pkt.age     = sel_age;
+    sel_pkt.down    = sel_down;
+
+    fast_pkt.slot   = fast_slot;
+    fast_pkt.length = fast_length;
+    fast_pkt.route  = fast_route;
+    fast_pkt.pool   = fast_pool;
+    fast_pkt.epoch  = fast_epoch;
+    fast_pkt.age    = fast_age;
+    fast_pkt.down   = 1'b0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Read engine
+  // --------------------------------------------------------------------------
+  // prev_q is the last slot read. It stays allocated until its successor is
+  // linked or the packet ends, because the write side still links to it.
+  // fresh_q is set in the cycle after a read, when the lookup gives that
+  // flit's tail and err for the row bus.
+  logic                  active_q;
+  // The running packet's read position is prev_q, so its head slot is not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  pkt_t                  cur_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ SLOT_BITS-1:0] prev_q;
+  logic                  fresh_q;
+  logic [FLITS_BITS-1:0] remain_q;
+  logic                  r1_valid_q;
+  logic                  r1_head_q;
+
+  logic                  cur_drop;
+  logic                  end_seen;
+  logic                  link_seen;
+  logic                  extra;
+  logic                  can_start;
+  logic                  start_queue;
+  logic                  start;
+  pkt_t                  start_pkt;
+  logic                  start_drop;
+  logic [FLITS_BITS-1:0] unused_room;
+
+  assign look_slot     = prev_q;
+  assign cur_drop      = is_drop(cur_q.down, cur_q.route.drop);
+  assign end_seen      = active_q && (look_tail || look_cut);
+  assign link_seen     = active_q && !end_seen && look_linked;
+  assign release_valid = end_seen || link_seen;
+
+  // A truncation seen after the last stored flit left needs a closing flit.
+  assign extra         = end_seen && !fresh_q && !cur_drop;
+
+  assign can_start     = !active_q || end_seen;
+  assign start_queue   = can_start && (queue_count_q != '0);
+  assign start         = start_queue || (can_start && fast_valid);
+  assign start_pkt     = start_queue ? queue_q[queue_rd_q] : fast_pkt;
+  assign start_drop    = is_drop(start_pkt.down, start_pkt.route.drop);
+
+  assign rd_en         = (link_seen && !cur_drop) || (start && !start_drop);
+  assign rd_addr       = start ? start_pkt.slot : look_next;
+  assign engine_idle   = !active_q;
+
+  // remain_q counts the reserved row buffer flits not yet sent
+  assign unused_room   = remain_q - FLITS_BITS'(extra);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q   <= 1'b0;
+      cur_q      <= '0;
+      prev_q     <= '0;
+      fresh_q    <= 1'b0;
+      remain_q   <= '0;
+      r1_valid_q <= 1'b0;
+      r1_head_q  <= 1'b0;
+    end else begin
+      if (start) begin
+        active_q <= 1'b1;
+        cur_q    <= start_pkt;
+        prev_q   <= start_pkt.slot;
+        fresh_q  <= 1'b1;
+        remain_q <= FLITS_BITS'(start_pkt.length);
+      end else if (end_seen) begin
+        active_q <= 1'b0;
+        fresh_q  <= 1'b0;
+      end else if (link_seen) begin
+        prev_q   <= look_next;
+        fresh_q  <= 1'b1;
+        remain_q <= remain_q - 1'b1;
+      end else begin
+        fresh_q <= 1'b0;
+      end
+
+      r1_valid_q <= rd_en;
+      r1_head_q  <= start && !start_drop;
+    end
+  end
+
+  // queue
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        queue_q[i] <= '0;
+      end
+      queue_rd_q    <= 1'b0;
+      queue_wr_q    <= 1'b0;
+      queue_count_q <= '0;
+    end else begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (queue_q[i].age != AGE_MAX) begin
+          queue_q[i].age <= queue_q[i].age + 1'b1;
+        end
+      end
+      if (sel_push) begin
+        queue_q[queue_wr_q] <= sel_pkt;
+        queue_wr_q          <= !queue_wr_q;
+      end
+      if (start_queue) begin
+        queue_rd_q <= !queue_rd_q;
+      end
+      queue_count_q <= queue_count_q + 2'(sel_push) - 2'(start_queue);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Row bus
+  // --------------------------------------------------------------------------
+  mr_head_t     head_out;
+  mr_fab_flit_t flit_d;
+
+  always_comb begin
+    head_out             = mr_head_t'(rd_data[HEAD_BITS-1:0]);
+    head_out.nonminimal  = cur_q.route.nonminimal;
+    head_out.inter_group = cur_q.route.inter_group;
+    head_out.revised     = cur_q.route.revised;
+
+    flit_d               = '0;
+    flit_d.vc            = cur_q.route.out_vc;
+    flit_d.pool          = cur_q.pool;
+    flit_d.lout          = port_row(cur_q.route.out_port);
+    flit_d.length        = cur_q.length;
+    flit_d.epoch         = cur_q.epoch;
+    flit_d.age           = cur_q.age;
+    if (r1_valid_q) begin
+      flit_d.data = rd_data;
+      if (r1_head_q) begin
+        flit_d.data[HEAD_BITS-1:0] = head_out;
+      end
+      flit_d.head = r1_head_q;
+      flit_d.tail = look_tail || look_cut;
+      flit_d.err  = look_err || look_cut;
+    end else begin
+      flit_d.tail = 1'b1;
+      flit_d.err  = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flit_valid <= 1'b0;
+      flit_col   <= '0;
+    end else begin
+      flit_valid <= r1_valid_q || extra;
+      flit_col   <= port_col(cur_q.route.out_port);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flit <= flit_d;
+  end
+
+  // --------------------------------------------------------------------------
+  // Refund and events
+  // --------------------------------------------------------------------------
+  // Drop packets hold no room. Every drop is counted once, when it is chosen.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refund_valid <= 1'b0;
+      refund_buf   <= '0;
+      refund_flits <= '0;
+      ibuf_ev      <= '0;
+    end else begin
+      refund_valid <= end_seen && !cur_drop && (unused_room != '0);
+      refund_buf   <= {cur_q.route.out_vc[VC_BITS-1], port_col(cur_q.route.out_port)};
+      refund_flits <= unused_room;
+
+      ibuf_ev.valid <= sel_push && (sel_down || (sel_route.drop != DROP_NONE));
+      ibuf_ev.vc    <= sel_route.in_vc;
+      if (sel_down) begin
+        ibuf_ev.code <= EV_DROP_DOWN;
+      end else if (sel_route.drop == DROP_UNROUTABLE) begin
+        ibuf_ev.code <= EV_UNROUTABLE;
+      end else begin
+        ibuf_ev.code <= EV_NO_LEVEL;
+      end
+    end
+  end
+
+endmodule

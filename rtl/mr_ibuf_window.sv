@@ -1,0 +1,474 @@
+// ============================================================================
+// mr_ibuf_window.sv : request window, grant intake and dispatch choice
+// ============================================================================
+
+module mr_ibuf_window
+  import mr_pkg::*;
+#(
+    localparam int NUM_ENTRIES = NUM_VCS * WINDOW_K,
+    localparam int NUM_BUFS    = NUM_CLASSES * TILE_DIM,
+    localparam int BUF_BITS    = 1 + TILE_BITS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // window entry write
+    input logic                      enter_valid,
+    input logic      [ TAG_BITS-1:0] enter_entry,
+    input logic      [SLOT_BITS-1:0] enter_slot,
+    input logic      [ LEN_BITS-1:0] enter_length,
+    input logic                      enter_routed,
+    input mr_route_t                 enter_route,
+    input logic                      enter_fresh,
+
+    // route result with its head slot
+    input logic                      result_valid,
+    input logic      [SLOT_BITS-1:0] result_slot,
+    input mr_route_t                 result_route,
+
+    output logic [NUM_ENTRIES-1:0] entry_valid,
+
+    // request bus
+    output logic    req_valid,
+    output mr_req_t req,
+
+    // grants and room returns, per tile column
+    input logic                      gnt_valid[TILE_DIM],
+    input mr_gnt_t                   gnt      [TILE_DIM],
+    input logic    [NUM_CLASSES-1:0] room_ret [TILE_DIM],
+
+    // read engine state
+    input logic queue_space,
+    input logic engine_idle,
+    input logic queue_empty,
+
+    // packet to the dispatch queue
+    output logic                      sel_push,
+    output logic      [SLOT_BITS-1:0] sel_slot,
+    output logic      [ LEN_BITS-1:0] sel_length,
+    output mr_route_t                 sel_route,
+    output logic                      sel_pool,
+    output logic                      sel_epoch,
+    output logic      [ AGE_BITS-1:0] sel_age,
+    output logic                      sel_down,
+
+    // packet straight to the idle read engine
+    output logic                      fast_valid,
+    output logic      [SLOT_BITS-1:0] fast_slot,
+    output logic      [ LEN_BITS-1:0] fast_length,
+    output mr_route_t                 fast_route,
+    output logic                      fast_pool,
+    output logic                      fast_epoch,
+    output logic      [ AGE_BITS-1:0] fast_age,
+
+    // unused room of a packet that ended short
+    input logic                  refund_valid,
+    input logic [  BUF_BITS-1:0] refund_buf,
+    input logic [FLITS_BITS-1:0] refund_flits
+);
+
+  typedef logic [NUM_ENTRIES-1:0] entry_vec_t;
+
+  // row buffer of a route, class in the upper bit
+  function automatic logic [BUF_BITS-1:0] buf_of(input logic [PORT_BITS-1:0] port,
+                                                 input logic [VC_BITS-1:0] vc);
+    return {vc[VC_BITS-1], port_col(port)};
+  endfunction
+
+  // pairwise tree of (any, two) flags
+  function automatic logic at_least_two(input entry_vec_t bits);
+    entry_vec_t any;
+    entry_vec_t two;
+    any = bits;
+    two = '0;
+    for (int width = NUM_ENTRIES / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        two[i] = two[2*i] || two[2*i+1] || (any[2*i] && any[2*i+1]);
+        any[i] = any[2*i] || any[2*i+1];
+      end
+    end
+    return two[0];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Entry state
+  // --------------------------------------------------------------------------
+  // older_q[e] holds the entries that entered the window before e. Entries
+  // enter one per cycle, so this is the order of time in the window.
+  // settle_q counts the cycles until the pair matrices reflect a new route:
+  // 2 after a fill, 1 after a route result, 0 once settled.
+  entry_vec_t                 valid_q;
+  entry_vec_t                 routed_q;
+  entry_vec_t                 requested_q;
+  entry_vec_t                 granted_q;
+  entry_vec_t                 gnt_pool_q;
+  entry_vec_t                 gnt_epoch_q;
+  entry_vec_t                 gnt_drop_q;
+  entry_vec_t                 room_fit_q;
+  entry_vec_t                 pair_full_q;
+  logic                       none_pending_q;
+  logic       [          1:0] settle_q       [NUM_ENTRIES];
+  logic       [SLOT_BITS-1:0] slot_q         [NUM_ENTRIES];
+  logic       [ LEN_BITS-1:0] length_q       [NUM_ENTRIES];
+  mr_route_t                  route_q        [NUM_ENTRIES];
+  logic       [ AGE_BITS-1:0] age_q          [NUM_ENTRIES];
+  entry_vec_t                 older_q        [NUM_ENTRIES];
+  entry_vec_t                 same_target_q  [NUM_ENTRIES];
+  entry_vec_t                 same_buf_q     [NUM_ENTRIES];
+
+  assign entry_valid = valid_q;
+
+  // --------------------------------------------------------------------------
+  // Route results
+  // --------------------------------------------------------------------------
+  entry_vec_t route_hit;
+  mr_route_t  route_n      [NUM_ENTRIES];
+  entry_vec_t same_target_d[NUM_ENTRIES];
+  entry_vec_t same_buf_d   [NUM_ENTRIES];
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      route_hit[e] = result_valid && valid_q[e] && !routed_q[e] && (slot_q[e] == result_slot);
+      route_n[e]   = route_hit[e] ? result_route : route_q[e];
+    end
+
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      same_target_d[e][e] = 1'b1;
+      same_buf_d[e][e]    = 1'b1;
+      for (int j = 0; j < e; j++) begin
+        same_target_d[e][j] = {route_n[e].out_port, route_n[e].out_vc} == {route_n[j].out_port, route_n[j].out_vc};
+        same_buf_d[e][j] = buf_of(route_n[e].out_port, route_n[e].out_vc) ==
+            buf_of(route_n[j].out_port, route_n[j].out_vc);
+        same_target_d[j][e] = same_target_d[e][j];
+        same_buf_d[j][e] = same_buf_d[e][j];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Request choice
+  // --------------------------------------------------------------------------
+  // A packet routed one cycle ago is not yet in pair_full_q, so it may only
+  // request while nothing else of this input was pending.
+  entry_vec_t pending;
+  entry_vec_t unrequested;
+  entry_vec_t vc_mask     [NUM_ENTRIES];
+  entry_vec_t req_ok;
+  entry_vec_t req_win;
+  entry_vec_t pair_full_d;
+  logic       last_same   [NUM_ENTRIES];
+  logic       pair_ok     [NUM_ENTRIES];
+  mr_req_t    req_d;
+
+  always_comb begin
+    pending = valid_q & requested_q & ~granted_q;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      unrequested[e] = valid_q[e] && routed_q[e] && (route_q[e].drop == DROP_NONE)
+                       && !requested_q[e];
+      vc_mask[e] = '0;
+      vc_mask[e][(e/WINDOW_K)*WINDOW_K+:WINDOW_K] = '1;
+      pair_full_d[e] = at_least_two(pending & same_target_q[e]);
+    end
+
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      last_same[e] = req_valid && (route_q[e].out_port == req.out_port)
+                     && (route_q[e].out_vc == req.out_vc);
+      case (settle_q[e])
+        2'd0:    pair_ok[e] = !pair_full_q[e];
+        2'd1:    pair_ok[e] = none_pending_q;
+        default: pair_ok[e] = 1'b0;
+      endcase
+      req_ok[e] = unrequested[e] && pair_ok[e] && !last_same[e]
+                  && ((unrequested & vc_mask[e] & older_q[e] & same_target_q[e]) == '0);
+    end
+
+    req_d = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      req_win[e] = req_ok[e] && ((req_ok & older_q[e]) == '0);
+      if (req_win[e]) begin
+        req_d.out_port = req_d.out_port | route_q[e].out_port;
+        req_d.out_vc   = req_d.out_vc | route_q[e].out_vc;
+        req_d.length   = req_d.length | length_q[e];
+        req_d.tag      = req_d.tag | TAG_BITS'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+      req       <= '0;
+    end else begin
+      req_valid <= req_win != '0;
+      req       <= req_d;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Grant intake
+  // --------------------------------------------------------------------------
+  entry_vec_t grant_hit;
+  entry_vec_t grant_pool;
+  entry_vec_t grant_epoch;
+  entry_vec_t grant_drop;
+
+  always_comb begin
+    grant_hit   = '0;
+    grant_pool  = '0;
+    grant_epoch = '0;
+    grant_drop  = '0;
+    for (int c = 0; c < TILE_DIM; c++) begin
+      if (gnt_valid[c]) begin
+        grant_hit[gnt[c].tag0]   = 1'b1;
+        grant_pool[gnt[c].tag0]  = gnt[c].pool;
+        grant_epoch[gnt[c].tag0] = gnt[c].epoch;
+        grant_drop[gnt[c].tag0]  = gnt[c].drop;
+        if (gnt[c].two) begin
+          grant_hit[gnt[c].tag1]   = 1'b1;
+          grant_pool[gnt[c].tag1]  = gnt[c].pool;
+          grant_epoch[gnt[c].tag1] = gnt[c].epoch;
+          grant_drop[gnt[c].tag1]  = gnt[c].drop;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Row buffer room
+  // --------------------------------------------------------------------------
+  // A reservation lands in the counter one cycle after the choice. In that
+  // cycle the buffer is busy and nothing else is chosen for it, so the
+  // registered fit flags never see a counter that is about to drop. Adding
+  // the inverted length takes length + 1 off.
+  logic       [ROOM_BITS-1:0] room_q       [NUM_BUFS];
+  logic       [ROOM_BITS-1:0] room_d       [NUM_BUFS];
+  logic                       sub_valid_q;
+  logic       [ BUF_BITS-1:0] sub_buf_q;
+  logic       [ LEN_BITS-1:0] sub_length_q;
+  entry_vec_t                 busy;
+  entry_vec_t                 room_fit_d;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      room_d[b] = room_q[b] + ROOM_BITS'(room_ret[b%TILE_DIM][b/TILE_DIM]);
+      if (refund_valid && (refund_buf == BUF_BITS'(b))) begin
+        room_d[b] = room_d[b] + ROOM_BITS'(refund_flits);
+      end
+      if (sub_valid_q && (sub_buf_q == BUF_BITS'(b))) begin
+        room_d[b] = room_d[b] + ~ROOM_BITS'(sub_length_q);
+      end
+    end
+
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      busy[e] = sub_valid_q && (buf_of(route_q[e].out_port, route_q[e].out_vc) == sub_buf_q);
+      room_fit_d[e] = room_d[buf_of(route_q[e].out_port, route_q[e].out_vc)] >
+          ROOM_BITS'(length_q[e]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Dispatch choice
+  // --------------------------------------------------------------------------
+  // Drop packets go first, since they only need the read path. A granted
+  // packet is a candidate when its row buffer has room and no older granted
+  // packet of this input waits for the same row buffer. That test is taken
+  // from registers one cycle old, so the buffer chosen last cycle and grants
+  // taken last cycle are masked in again here.
+  entry_vec_t granted_live;
+  entry_vec_t send_ready_d;
+  entry_vec_t send_ready_q;
+  entry_vec_t grant_new_q;
+  entry_vec_t drop_cand;
+  entry_vec_t send_cand;
+  entry_vec_t sel_pool_vec;
+  entry_vec_t sel_win;
+  logic       sel_any;
+  logic       sel_drop;
+
+  always_comb begin
+    granted_live = valid_q & granted_q & ~gnt_drop_q;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      drop_cand[e] = valid_q[e] && ((routed_q[e] && (route_q[e].drop != DROP_NONE))
+                                    || (granted_q[e] && gnt_drop_q[e]));
+      send_ready_d[e] = granted_live[e] && room_fit_d[e]
+                        && ((granted_live & older_q[e] & same_buf_q[e]) == '0);
+      send_cand[e] = send_ready_q[e] && valid_q[e] && !busy[e]
+                     && ((grant_new_q & older_q[e] & same_buf_q[e]) == '0);
+    end
+
+    sel_drop     = drop_cand != '0;
+    sel_pool_vec = sel_drop ? drop_cand : send_cand;
+    sel_any      = sel_pool_vec != '0;
+    sel_push     = sel_any && queue_space;
+
+    sel_slot     = '0;
+    sel_length   = '0;
+    sel_route    = '0;
+    sel_pool     = 1'b0;
+    sel_epoch    = 1'b0;
+    sel_age      = '0;
+    sel_down     = 1'b0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      sel_win[e] = sel_pool_vec[e] && ((sel_pool_vec & older_q[e]) == '0);
+      if (sel_win[e]) begin
+        sel_slot   = sel_slot | slot_q[e];
+        sel_length = sel_length | length_q[e];
+        sel_route  = sel_route | route_q[e];
+        sel_pool   = sel_pool | gnt_pool_q[e];
+        sel_epoch  = sel_epoch | gnt_epoch_q[e];
+        sel_age    = sel_age | age_q[e];
+        sel_down   = sel_down | (granted_q[e] & gnt_drop_q[e]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Fast start
+  // --------------------------------------------------------------------------
+  // With the read engine idle and nothing granted, a grant starts its packet
+  // in the cycle it arrives, which keeps grant to first flit at two cycles.
+  logic                fast_base;
+  logic [TILE_DIM-1:0] fast_ok;
+  logic [TAG_BITS-1:0] fast_entry;
+
+  always_comb begin
+    fast_base  = engine_idle && queue_empty && (granted_live == '0);
+    fast_valid = 1'b0;
+    fast_entry = '0;
+    fast_pool  = 1'b0;
+    fast_epoch = 1'b0;
+    for (int c = TILE_DIM - 1; c >= 0; c--) begin
+      fast_ok[c] = gnt_valid[c] && !gnt[c].drop && room_fit_q[gnt[c].tag0] && !busy[gnt[c].tag0];
+      if (fast_ok[c]) begin
+        fast_valid = fast_base;
+        fast_entry = gnt[c].tag0;
+        fast_pool  = gnt[c].pool;
+        fast_epoch = gnt[c].epoch;
+      end
+    end
+    fast_slot   = slot_q[fast_entry];
+    fast_length = length_q[fast_entry];
+    fast_route  = route_q[fast_entry];
+    fast_age    = age_q[fast_entry];
+  end
+
+  // --------------------------------------------------------------------------
+  // Entry update
+  // --------------------------------------------------------------------------
+  entry_vec_t leave;
+  entry_vec_t grant_take;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      leave[e] = (sel_push && sel_win[e]) || (fast_valid && (fast_entry == TAG_BITS'(e)));
+      grant_take[e] = grant_hit[e] && !(fast_valid && (fast_entry == TAG_BITS'(e)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q        <= '0;
+      routed_q       <= '0;
+      requested_q    <= '0;
+      granted_q      <= '0;
+      gnt_pool_q     <= '0;
+      gnt_epoch_q    <= '0;
+      gnt_drop_q     <= '0;
+      room_fit_q     <= '0;
+      send_ready_q   <= '0;
+      grant_new_q    <= '0;
+      pair_full_q    <= '0;
+      none_pending_q <= 1'b1;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        settle_q[e]      <= '0;
+        slot_q[e]        <= '0;
+        length_q[e]      <= '0;
+        route_q[e]       <= '0;
+        age_q[e]         <= '0;
+        older_q[e]       <= '0;
+        same_target_q[e] <= '0;
+        same_buf_q[e]    <= '0;
+      end
+    end else begin
+      room_fit_q     <= room_fit_d;
+      send_ready_q   <= send_ready_d;
+      grant_new_q    <= grant_take & ~grant_drop;
+      pair_full_q    <= pair_full_d;
+      none_pending_q <= pending == '0;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        same_target_q[e] <= same_target_d[e];
+        same_buf_q[e]    <= same_buf_d[e];
+      end
+
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (enter_valid && (enter_entry == TAG_BITS'(e))) begin
+          valid_q[e]     <= 1'b1;
+          routed_q[e]    <= enter_routed;
+          requested_q[e] <= 1'b0;
+          granted_q[e]   <= 1'b0;
+          gnt_drop_q[e]  <= 1'b0;
+          settle_q[e]    <= (enter_routed && enter_fresh) ? 2'd2 : 2'd0;
+          slot_q[e]      <= enter_slot;
+          length_q[e]    <= enter_length;
+          route_q[e]     <= enter_route;
+          age_q[e]       <= '0;
+          older_q[e]     <= valid_q;
+        end else begin
+          if (enter_valid) begin
+            older_q[e][enter_entry] <= 1'b0;
+          end
+
+          if (route_hit[e]) begin
+            routed_q[e] <= 1'b1;
+            route_q[e]  <= result_route;
+            settle_q[e] <= 2'd1;
+          end else if (settle_q[e] != '0) begin
+            settle_q[e] <= settle_q[e] - 1'b1;
+          end
+
+          if (req_win[e]) begin
+            requested_q[e] <= 1'b1;
+          end
+
+          if (grant_take[e]) begin
+            granted_q[e]   <= 1'b1;
+            gnt_pool_q[e]  <= grant_pool[e];
+            gnt_epoch_q[e] <= grant_epoch[e];
+            gnt_drop_q[e]  <= grant_drop[e];
+          end
+
+          if (leave[e]) begin
+            valid_q[e] <= 1'b0;
+          end
+
+          if (valid_q[e] && (age_q[e] != AGE_MAX)) begin
+            age_q[e] <= age_q[e] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // room counters
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        room_q[b] <= ROOM_BITS'(ROW_BUF_FLITS);
+      end
+      sub_valid_q <= 1'b0;
+      sub_buf_q <= '0;
+      sub_length_q <= '0;
+    end else begin
+      room_q      <= room_d;
+      sub_valid_q <= fast_valid || (sel_push && !sel_drop);
+      if (fast_valid) begin
+        sub_buf_q <= buf_of(fast_route.out_port, fast_route.out_vc);
+        sub_length_q <= fast_length;
+      end else begin
+        sub_buf_q <= buf_of(sel_route.out_port, sel_route.out_vc);
+        sub_length_q <= sel_length;
+      end
+    end
+  end
+
+endmodule
