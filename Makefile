@@ -11,7 +11,7 @@ MAKEFLAGS += --no-print-directory
 
 # Lint tops. Left empty, every module in rtl/mr_*.sv and rtl/mem/*.sv is
 # linted as its own top.
-LINT_TOPS  ?=
+LINT_TOPS  ?= mr_top
 TOP        ?= mr_top
 ELAB_DIMS  ?= 2 8
 TEST_LIST  ?= dv/tests.txt

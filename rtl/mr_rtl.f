@@ -17,6 +17,12 @@ rtl/mr_ibuf_route.sv
 rtl/mr_ibuf_window.sv
 rtl/mr_ibuf_dispatch.sv
 rtl/mr_ibuf.sv
+rtl/mr_age_arb.sv
+rtl/mr_tile_slot.sv
+rtl/mr_tile_slots.sv
+rtl/mr_tile_rowbuf.sv
+rtl/mr_tile_switch.sv
+rtl/mr_tile.sv
 rtl/mr_col_arb.sv
 rtl/mr_col_buf.sv
 rtl/mr_col_alloc.sv
@@ -30,3 +36,4 @@ rtl/mr_csr_counters.sv
 rtl/mr_csr_errlog.sv
 rtl/mr_csr_axi.sv
 rtl/mr_csr.sv
+rtl/mr_top.sv

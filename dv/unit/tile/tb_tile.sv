@@ -1,0 +1,1134 @@
+// ============================================================================
+// tb_tile.sv : mr_tile unit testbench with its own reference model
+// ============================================================================
+
+module tb_tile;
+  import mr_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Setup
+  // --------------------------------------------------------------------------
+  localparam int ROW = TILE_DIM - 1;
+  localparam int COL = TILE_DIM / 2;
+  localparam int NUM_BUFS = TILE_DIM * NUM_CLASSES;
+  localparam int NUM_SLOTS = TILE_DIM * TILE_DIM * NUM_VCS;
+  localparam int NUM_TAGS = 1 << TAG_BITS;
+  localparam int AGE_TOP = int'(AGE_MAX);
+  localparam int MAX_ERRORS = 10;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  mr_row_if rows[TILE_DIM] ();
+  mr_col_if cols[TILE_DIM] ();
+
+  mr_tile #(
+      .ROW(ROW),
+      .COL(COL)
+  ) dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .rows (rows),
+      .cols (cols)
+  );
+
+  // Driven by the testbench
+  logic                           d_req_valid  [TILE_DIM];
+  mr_req_t                        d_req        [TILE_DIM];
+  logic                           d_flit_valid [TILE_DIM];
+  mr_fab_flit_t                   d_flit       [TILE_DIM];
+  logic         [  TILE_BITS-1:0] d_flit_col   [TILE_DIM];
+  logic                           d_cgnt_valid [TILE_DIM];
+  mr_cgnt_t                       d_cgnt       [TILE_DIM];
+  logic         [NUM_CLASSES-1:0] d_croom      [TILE_DIM];
+
+  // Seen from the tile
+  logic                           o_gnt_valid  [TILE_DIM];
+  mr_gnt_t                        o_gnt        [TILE_DIM];
+  logic         [NUM_CLASSES-1:0] o_room_ret   [TILE_DIM];
+  mr_lane_t     [    NUM_VCS-1:0] o_lane       [TILE_DIM];
+  logic                           o_cflit_valid[TILE_DIM];
+  mr_fab_flit_t                   o_cflit      [TILE_DIM];
+
+  for (genvar k = 0; k < TILE_DIM; k++) begin : g_wire
+    assign rows[k].req_valid      = d_req_valid[k];
+    assign rows[k].req            = d_req[k];
+    assign rows[k].flit_valid     = d_flit_valid[k];
+    assign rows[k].flit           = d_flit[k];
+    assign rows[k].flit_col       = d_flit_col[k];
+    assign o_gnt_valid[k]         = rows[k].gnt_valid[COL];
+    assign o_gnt[k]               = rows[k].gnt[COL];
+    assign o_room_ret[k]          = rows[k].room_ret[COL];
+
+    assign cols[k].gnt_valid[ROW] = d_cgnt_valid[k];
+    assign cols[k].gnt[ROW]       = d_cgnt[k];
+    assign cols[k].room_ret[ROW]  = d_croom[k];
+    assign o_lane[k]              = cols[k].lane[ROW];
+    assign o_cflit_valid[k]       = cols[k].cflit_valid[ROW];
+    assign o_cflit[k]             = cols[k].cflit[ROW];
+  end
+
+  // --------------------------------------------------------------------------
+  // Model state
+  // --------------------------------------------------------------------------
+  // Cycle c of the model is the clock period in which the tile's flops hold
+  // state S(c). The testbench looks at the outputs and drives the inputs
+  // at the falling edge, so inputs driven in cycle c shape S(c + 1).
+  typedef struct {
+    int tag;
+    int length;
+    bit has_alt;
+  } req_entry_t;
+
+  typedef struct {
+    mr_fab_flit_t flit;
+    int           pkt;
+    int           since;
+  } buf_entry_t;
+
+  int           cyc;
+  int           errors;
+
+  // Requests: ungranted entries per slot, grants owed per slot
+  req_entry_t   slot_q            [NUM_SLOTS] [          $];
+  int           slot_first        [NUM_SLOTS];
+  mr_gnt_t      due_q             [NUM_SLOTS] [          $];
+  int           in_view           [NUM_SLOTS];
+  bit           tag_busy          [ TILE_DIM] [   NUM_TAGS];
+  int           tag_slot          [ TILE_DIM] [   NUM_TAGS];
+  int           owed              [ TILE_DIM];
+  int           last_cgnt         [ TILE_DIM] [    NUM_VCS];
+  int           lane_wait         [ TILE_DIM] [    NUM_VCS] [TILE_DIM];
+  int           rr_last_in        [ TILE_DIM] [    NUM_VCS];
+  int           rr_last_cyc       [ TILE_DIM] [    NUM_VCS];
+  int           rr_prev_in        [ TILE_DIM] [    NUM_VCS];
+
+  // Lane view of the previous state
+  bit           view_has          [NUM_SLOTS];
+  int           view_age          [NUM_SLOTS];
+  int           view_len0         [NUM_SLOTS];
+  bit           view_alt          [NUM_SLOTS];
+  bit           view_two          [NUM_SLOTS];
+  int           view_len1         [NUM_SLOTS];
+
+  // Row buffers, inputs and column side
+  buf_entry_t   buf_q             [ NUM_BUFS] [          $];
+  int           room_in           [ TILE_DIM] [NUM_CLASSES];
+  mr_fab_flit_t tx_q              [ TILE_DIM] [          $];
+  int           tx_col            [ TILE_DIM];
+  int           tx_cls            [ TILE_DIM];
+  int           tx_refund         [ TILE_DIM];
+  int           next_pkt;
+  int           room_col          [ TILE_DIM] [NUM_CLASSES];
+  int           col_fill          [ TILE_DIM] [NUM_CLASSES];
+  bit           chan_open         [ TILE_DIM];
+  int           chan_pkt          [ TILE_DIM];
+  int           chan_need         [ TILE_DIM];
+  int           chan_sent         [ TILE_DIM];
+
+  // Eligible heads per local output, [0] for cycle c - 1, [1] for c - 2
+  int           elig_pkt          [        2] [   TILE_DIM] [NUM_BUFS];
+  int           elig_age          [        2] [   TILE_DIM] [NUM_BUFS];
+  bit           was_free          [ TILE_DIM];
+  bit           had_head          [ TILE_DIM];
+  int           sw_wait           [ TILE_DIM] [   NUM_BUFS];
+  int           sw_wait_pkt       [ TILE_DIM] [   NUM_BUFS];
+
+  // Stimulus knobs
+  bit           gen_on;
+  bit           hold_grants;
+  int           req_pct;
+  int           grant_pct;
+  int           two_pct;
+  int           pkt_pct;
+  int           gap_pct;
+  int           drain_pct;
+  int           other_pct;
+  int           short_pct;
+  int           len_mode;
+  int           age_mode;
+  int           hot_pct;
+  int           hot_lo;
+
+  // Coverage
+  int           cov_lane_valid;
+  int           cov_lane_tie;
+  int           cov_lane_sat_gnt;
+  int           cov_lane_wait_max;
+  int           cov_two;
+  int           cov_collide;
+  int           cov_fast;
+  int           cov_deny;
+  int           cov_other_req;
+  int           cov_other_flit;
+  int           cov_lone_arrival;
+  int           cov_rule_lone;
+  int           cov_rule_idle;
+  int           cov_contest;
+  int           cov_older;
+  int           cov_sw_tie;
+  int           cov_sw_wait_max;
+  int           cov_short;
+  int           cov_nine;
+  int           cov_gap;
+  int           cov_room_block;
+  int           cov_flits;
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+  function automatic int slot_index(int i, int lo, int v);
+    return (i * TILE_DIM + lo) * NUM_VCS + v;
+  endfunction
+
+  function automatic bit chance(int pct);
+    return $urandom_range(99, 0) < pct;
+  endfunction
+
+  function automatic int sat_age(int age);
+    return (age > AGE_TOP) ? AGE_TOP : age;
+  endfunction
+
+  localparam int FLIT_BITS = $bits(mr_fab_flit_t);
+  localparam int REQ_BITS = $bits(mr_req_t);
+  localparam int CGNT_BITS = $bits(mr_cgnt_t);
+
+  function automatic mr_fab_flit_t random_flit();
+    logic [FLIT_BITS-1:0] bits;
+    bits = '0;
+    for (int k = 0; k < FLIT_BITS; k += 32) begin
+      bits = (bits << 32) | FLIT_BITS'($urandom);
+    end
+    return mr_fab_flit_t'(bits);
+  endfunction
+
+  function automatic int other_col();
+    int col;
+    col = $urandom_range(TILE_DIM - 2, 0);
+    return (col >= COL) ? col + 1 : col;
+  endfunction
+
+  function automatic int pick_out();
+    return chance(hot_pct) ? hot_lo : $urandom_range(TILE_DIM - 1, 0);
+  endfunction
+
+  function automatic int pick_vc();
+    return chance(hot_pct) ? $urandom_range(1, 0) : $urandom_range(NUM_VCS - 1, 0);
+  endfunction
+
+  function automatic int pick_len();
+    case (len_mode)
+      1: return MAX_PKT_FLITS - 1;
+      2: return 0;
+      default: return $urandom_range(MAX_PKT_FLITS - 1, 0);
+    endcase
+  endfunction
+
+  function automatic int pick_age();
+    case (age_mode)
+      1: return AGE_TOP - $urandom_range(2, 0) * $urandom_range(1, 0);
+      3: return AGE_TOP;
+      2: return $urandom_range(AGE_TOP, 0);
+      default: return $urandom_range(60, 0);
+    endcase
+  endfunction
+
+  function automatic string gnt_text(mr_gnt_t gnt);
+    return $sformatf(
+        "{two %0b tags %0d %0d pool %0b epoch %0b drop %0b deny %0b}",
+        gnt.two,
+        gnt.tag0,
+        gnt.tag1,
+        gnt.pool,
+        gnt.epoch,
+        gnt.drop,
+        gnt.deny
+    );
+  endfunction
+
+  function automatic string lane_text(mr_lane_t lane);
+    return $sformatf(
+        "{in %0d age %0d len0 %0d alt %0b two %0b len1 %0d contended %0b}",
+        lane.in_local,
+        lane.age,
+        lane.length0,
+        lane.has_alt,
+        lane.two_avail,
+        lane.length1,
+        lane.contended
+    );
+  endfunction
+
+  function automatic string flit_text(mr_fab_flit_t flit);
+    return $sformatf(
+        "{pkt %0d flit %0d head %0b tail %0b err %0b vc %0d pool %0b lout %0d len %0d epoch %0b age %0d}",
+        flit.data[31:0],
+        flit.data[39:32],
+        flit.head,
+        flit.tail,
+        flit.err,
+        flit.vc,
+        flit.pool,
+        flit.lout,
+        flit.length,
+        flit.epoch,
+        flit.age
+    );
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cyc, msg);
+    if (errors >= MAX_ERRORS) begin
+      $fatal(1, "tb_tile: stopped after %0d errors", errors);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Grant return
+  // --------------------------------------------------------------------------
+  // A grant is owed from the cycle after its column grant. The tile must
+  // return one every cycle while any is owed, so a lone grant takes exactly
+  // one cycle, and it must be the oldest owed grant of its slot.
+  task automatic check_returns();
+    for (int i = 0; i < TILE_DIM; i++) begin
+      if (o_gnt_valid[i] !== (owed[i] > 0)) begin
+        fail($sformatf(
+             "input %0d: grant return valid %0b with %0d grants owed", i, o_gnt_valid[i], owed[i]));
+        continue;
+      end
+      if (o_gnt_valid[i]) begin
+        int      slot;
+        mr_gnt_t want;
+        if (!tag_busy[i][o_gnt[i].tag0]) begin
+          fail($sformatf("input %0d: grant names tag %0d with no request", i, o_gnt[i].tag0));
+          continue;
+        end
+        slot = tag_slot[i][o_gnt[i].tag0];
+        if (due_q[slot].size() == 0) begin
+          fail($sformatf("input %0d: grant for tag %0d returned twice", i, o_gnt[i].tag0));
+          continue;
+        end
+        want = due_q[slot][0];
+        if (o_gnt[i] !== want) begin
+          fail($sformatf(
+               "input %0d: grant %s, expected %s (slot order or fields)",
+               i,
+               gnt_text(
+                   o_gnt[i]
+               ),
+               gnt_text(
+                   want
+               )
+               ));
+          continue;
+        end
+        void'(due_q[slot].pop_front());
+        owed[i]--;
+        tag_busy[i][want.tag0] = 1'b0;
+        in_view[slot]--;
+        if (want.two) begin
+          tag_busy[i][want.tag1] = 1'b0;
+          in_view[slot]--;
+        end
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Lanes
+  // --------------------------------------------------------------------------
+  // The lane in cycle c shows the oldest first ungranted request of S(c-1),
+  // so a request seen in cycle r shows from r + 2 and a grant seen in cycle
+  // g is reflected from g + 2. Equal ages may show any of the tied inputs.
+  task automatic check_lanes();
+    for (int lo = 0; lo < TILE_DIM; lo++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        mr_lane_t lane;
+        int       top;
+        int       count;
+        int       ties;
+        lane  = o_lane[lo][v];
+        top   = -1;
+        count = 0;
+        ties  = 0;
+        for (int i = 0; i < TILE_DIM; i++) begin
+          int s;
+          s = slot_index(i, lo, v);
+          if (view_has[s]) begin
+            count++;
+            if (view_age[s] > top) begin
+              top  = view_age[s];
+              ties = 1;
+            end else if (view_age[s] == top) begin
+              ties++;
+            end
+          end
+        end
+        if (lane.valid !== (count > 0)) begin
+          fail($sformatf(
+               "lane %0d/%0d: valid %0b with %0d requests (lane timing)", lo, v, lane.valid, count
+               ));
+        end else if (count > 0) begin
+          int s;
+          s = slot_index(int'(lane.in_local), lo, v);
+          cov_lane_valid++;
+          if (ties > 1) cov_lane_tie++;
+          if (ties > 1 && int'(lane.in_local) != tie_winner(lo, v, top)) begin
+            fail($sformatf(
+                 "lane %0d/%0d: tie went to input %0d, round-robin gives %0d",
+                 lo,
+                 v,
+                 lane.in_local,
+                 tie_winner(
+                     lo, v, top
+                 )
+                 ));
+          end else if (!view_has[s]) begin
+            fail($sformatf(
+                 "lane %0d/%0d: shows input %0d with no ungranted request (lane timing)",
+                 lo,
+                 v,
+                 lane.in_local
+                 ));
+          end else if (view_age[s] != top || int'(lane.age) != top) begin
+            fail($sformatf(
+                 "lane %0d/%0d: input %0d age %0d shown %0d, oldest is %0d",
+                 lo,
+                 v,
+                 lane.in_local,
+                 view_age[s],
+                 lane.age,
+                 top
+                 ));
+          end else if (int'(lane.length0) != view_len0[s] || lane.has_alt !== view_alt[s] ||
+                       lane.two_avail !== view_two[s] ||
+                       (view_two[s] && int'(lane.length1) != view_len1[s]) ||
+                       lane.contended !== (count > 1)) begin
+            fail($sformatf(
+                 "lane %0d/%0d: %s, expected len0 %0d alt %0b two %0b len1 %0d contended %0b",
+                 lo,
+                 v,
+                 lane_text(
+                     lane
+                 ),
+                 view_len0[s],
+                 view_alt[s],
+                 view_two[s],
+                 view_len1[s],
+                 count > 1
+                 ));
+          end
+        end
+      end
+    end
+  endtask
+
+  // Equal ages go to the first tied input after the one last granted, as
+  // known to the lane arbiter in the cycle before the lane.
+  function automatic int tie_winner(int lo, int v, int top);
+    int last;
+    last = (rr_last_cyc[lo][v] <= cyc - 2) ? rr_last_in[lo][v] : rr_prev_in[lo][v];
+    for (int k = 1; k <= TILE_DIM; k++) begin
+      int i;
+      i = (last + k) % TILE_DIM;
+      if (view_has[slot_index(i, lo, v)] && view_age[slot_index(i, lo, v)] == top) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic save_lane_view();
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      view_has[s] = slot_q[s].size() > 0;
+      if (view_has[s]) begin
+        view_age[s]  = sat_age(cyc - slot_first[s]);
+        view_len0[s] = slot_q[s][0].length;
+        view_alt[s]  = slot_q[s][0].has_alt;
+        view_two[s]  = slot_q[s].size() > 1;
+        view_len1[s] = view_two[s] ? slot_q[s][1].length : 0;
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Column allocator
+  // --------------------------------------------------------------------------
+  // Grants a valid lane outside its blackout, the cycle of a grant and the
+  // next. Among saturated equal ages every waiting input must be served
+  // within TILE_DIM - 1 grants of its lane to others.
+  task automatic choose_grants();
+    int to_input[TILE_DIM];
+    for (int i = 0; i < TILE_DIM; i++) to_input[i] = 0;
+    for (int lo = 0; lo < TILE_DIM; lo++) begin
+      int cands[$];
+      d_cgnt_valid[lo] = 1'b0;
+      d_cgnt[lo]       = mr_cgnt_t'(CGNT_BITS'($urandom));
+      if (hold_grants || !chance(grant_pct)) continue;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (o_lane[lo][v].valid && (cyc - last_cgnt[lo][v] >= 2)) cands.push_back(v);
+      end
+      if (cands.size() == 0) continue;
+      begin
+        int       v;
+        mr_lane_t lane;
+        mr_cgnt_t cgnt;
+        v                  = cands[$urandom_range(cands.size()-1, 0)];
+        lane               = o_lane[lo][v];
+        cgnt.vc            = VC_BITS'(v);
+        cgnt.in_local      = lane.in_local;
+        cgnt.two           = lane.two_avail && !lane.contended && chance(two_pct);
+        cgnt.pool          = 1'($urandom);
+        cgnt.epoch         = 1'($urandom);
+        cgnt.drop          = chance(10);
+        cgnt.deny          = chance(2);
+        d_cgnt_valid[lo]   = 1'b1;
+        d_cgnt[lo]         = cgnt;
+        last_cgnt[lo][v]   = cyc;
+        rr_prev_in[lo][v]  = rr_last_in[lo][v];
+        rr_last_in[lo][v]  = int'(lane.in_local);
+        rr_last_cyc[lo][v] = cyc;
+        to_input[lane.in_local]++;
+        if (int'(lane.age) == AGE_TOP) cov_lane_sat_gnt++;
+        for (int i = 0; i < TILE_DIM; i++) begin
+          int s;
+          s = slot_index(i, lo, v);
+          if (i == int'(lane.in_local) || !view_has[s] || view_age[s] != AGE_TOP) begin
+            lane_wait[lo][v][i] = 0;
+          end else begin
+            lane_wait[lo][v][i]++;
+            if (lane_wait[lo][v][i] > cov_lane_wait_max) cov_lane_wait_max = lane_wait[lo][v][i];
+            if (lane_wait[lo][v][i] > TILE_DIM - 1) begin
+              fail($sformatf(
+                   "lane %0d/%0d: saturated input %0d passed over %0d times",
+                   lo,
+                   v,
+                   i,
+                   lane_wait[lo][v][i]
+                   ));
+            end
+          end
+        end
+      end
+    end
+    for (int i = 0; i < TILE_DIM; i++) begin
+      if (to_input[i] > 1) cov_collide++;
+      if (to_input[i] > 0 && owed[i] == 0) cov_fast++;
+    end
+  endtask
+
+  task automatic apply_grants();
+    for (int lo = 0; lo < TILE_DIM; lo++) begin
+      int       s;
+      int       n;
+      mr_gnt_t  due;
+      mr_cgnt_t cgnt;
+      if (!d_cgnt_valid[lo]) continue;
+      cgnt = d_cgnt[lo];
+      s    = slot_index(int'(cgnt.in_local), lo, int'(cgnt.vc));
+      n    = cgnt.two ? 2 : 1;
+      if (slot_q[s].size() < n) begin
+        fail($sformatf(
+             "allocator model: slot %0d holds %0d requests for a grant of %0d",
+             s,
+             slot_q[s].size(),
+             n
+             ));
+        continue;
+      end
+      due.two   = cgnt.two;
+      due.tag0  = TAG_BITS'(slot_q[s][0].tag);
+      due.tag1  = cgnt.two ? TAG_BITS'(slot_q[s][1].tag) : '0;
+      due.pool  = cgnt.pool;
+      due.epoch = cgnt.epoch;
+      due.drop  = cgnt.drop;
+      due.deny  = cgnt.deny;
+      for (int k = 0; k < n; k++) void'(slot_q[s].pop_front());
+      if (slot_q[s].size() > 0) slot_first[s] = cyc + 1;
+      due_q[s].push_back(due);
+      owed[cgnt.in_local]++;
+      if (cgnt.two) cov_two++;
+      if (cgnt.deny) cov_deny++;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Inputs: requests
+  // --------------------------------------------------------------------------
+  // At most two requests per slot that the input has not seen granted.
+  task automatic drive_requests();
+    for (int i = 0; i < TILE_DIM; i++) begin
+      int lo;
+      int v;
+      int s;
+      int free_tags[$];
+      d_req_valid[i] = 1'b0;
+      d_req[i]       = mr_req_t'(REQ_BITS'($urandom));
+      if (!gen_on || !chance(req_pct)) continue;
+      lo = pick_out();
+      v  = pick_vc();
+      if (chance(other_pct)) begin
+        d_req_valid[i]    = 1'b1;
+        d_req[i].out_port = PORT_BITS'(lo * TILE_DIM + other_col());
+        d_req[i].out_vc   = VC_BITS'(v);
+        cov_other_req++;
+        continue;
+      end
+      s = slot_index(i, lo, v);
+      if (in_view[s] >= 2) continue;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (!tag_busy[i][t]) free_tags.push_back(t);
+      end
+      if (free_tags.size() == 0) continue;
+      begin
+        req_entry_t entry;
+        entry.tag         = free_tags[$urandom_range(free_tags.size()-1, 0)];
+        entry.length      = pick_len();
+        entry.has_alt     = 1'($urandom);
+        d_req_valid[i]    = 1'b1;
+        d_req[i].out_port = PORT_BITS'(lo * TILE_DIM + COL);
+        d_req[i].out_vc   = VC_BITS'(v);
+        d_req[i].length   = LEN_BITS'(entry.length);
+        d_req[i].tag      = TAG_BITS'(entry.tag);
+        d_req[i].has_alt  = entry.has_alt;
+        if (slot_q[s].size() == 0) slot_first[s] = cyc + 1;
+        slot_q[s].push_back(entry);
+        in_view[s]++;
+        tag_busy[i][entry.tag] = 1'b1;
+        tag_slot[i][entry.tag] = s;
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Inputs: packets on the row bus
+  // --------------------------------------------------------------------------
+  // A packet for this tile goes out only while the input holds row buffer
+  // room for all of its flits. A short packet refunds the rest at its tail.
+  task automatic start_packet(int i);
+    int col;
+    int cls;
+    int lo;
+    int len;
+    int flits;
+    int age;
+    int level;
+    bit pool;
+    bit epoch;
+    col = chance(other_pct) ? other_col() : COL;
+    cls = $urandom_range(NUM_CLASSES - 1, 0);
+    lo = pick_out();
+    len = pick_len();
+    flits = len + 1;
+    if (len > 0 && chance(short_pct)) flits = $urandom_range(len, 1);
+    if (col == COL) begin
+      if (room_in[i][cls] < len + 1) return;
+      room_in[i][cls] -= len + 1;
+      tx_refund[i] = len + 1 - flits;
+    end else begin
+      tx_refund[i] = 0;
+      cov_other_flit++;
+    end
+    tx_col[i] = col;
+    tx_cls[i] = cls;
+    age = pick_age();
+    level = $urandom_range(3, 0);
+    pool = 1'($urandom);
+    epoch = 1'($urandom);
+    for (int k = 0; k < flits; k++) begin
+      mr_fab_flit_t flit;
+      flit             = random_flit();
+      flit.data[31:0]  = next_pkt;
+      flit.data[39:32] = 8'(k);
+      flit.data[47:40] = 8'(i);
+      flit.data[48]    = 1'(cls);
+      flit.head        = (k == 0);
+      flit.tail        = (k == flits - 1);
+      flit.err         = flit.tail && chance(10);
+      flit.vc          = vc_of(1'(cls), LEVEL_BITS'(level));
+      flit.pool        = pool;
+      flit.lout        = TILE_BITS'(lo);
+      flit.length      = LEN_BITS'(len);
+      flit.epoch       = epoch;
+      if (k == 0) flit.age = AGE_BITS'(age);
+      tx_q[i].push_back(flit);
+    end
+    next_pkt++;
+  endtask
+
+  task automatic drive_flits();
+    for (int i = 0; i < TILE_DIM; i++) begin
+      d_flit_valid[i] = 1'b0;
+      d_flit[i]       = random_flit();
+      d_flit_col[i]   = TILE_BITS'($urandom);
+      if (tx_q[i].size() == 0 && gen_on && chance(pkt_pct)) start_packet(i);
+      if (tx_q[i].size() > 0 && !chance(gap_pct)) begin
+        mr_fab_flit_t flit;
+        flit            = tx_q[i].pop_front();
+        d_flit_valid[i] = 1'b1;
+        d_flit[i]       = flit;
+        d_flit_col[i]   = TILE_BITS'(tx_col[i]);
+        if (tx_col[i] == COL) begin
+          buf_entry_t entry;
+          int         b;
+          b           = i * NUM_CLASSES + tx_cls[i];
+          entry.flit  = flit;
+          entry.pkt   = int'(flit.data[31:0]);
+          entry.since = -1;
+          buf_q[b].push_back(entry);
+          if (flit.tail) room_in[i][tx_cls[i]] += tx_refund[i];
+        end
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Column side
+  // --------------------------------------------------------------------------
+  task automatic drive_room();
+    for (int lo = 0; lo < TILE_DIM; lo++) begin
+      d_croom[lo] = '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (col_fill[lo][c] > 0 && chance(drain_pct)) begin
+          d_croom[lo][c] = 1'b1;
+          col_fill[lo][c]--;
+          room_col[lo][c]++;
+        end
+      end
+    end
+  endtask
+
+  // Channel flits, room returns and the service rules. The tile picks from
+  // the heads eligible in the cycle before the start (its age arbiter takes
+  // a cycle) or, for a lone eligible head, in the cycle of the start.
+  task automatic check_channels();
+    bit popped   [TILE_DIM][NUM_CLASSES];
+    bit started  [TILE_DIM];
+    int start_buf[TILE_DIM];
+    int start_pkt[TILE_DIM];
+
+    for (int i = 0; i < TILE_DIM; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) popped[i][c] = 1'b0;
+    end
+
+    // Flits that left the row buffers in the cycle before
+    for (int lo = 0; lo < TILE_DIM; lo++) begin
+      started[lo] = 1'b0;
+      if (!o_cflit_valid[lo]) begin
+        if (chan_open[lo]) cov_gap++;
+        continue;
+      end
+      begin
+        mr_fab_flit_t flit;
+        mr_fab_flit_t want;
+        buf_entry_t   entry;
+        int           in;
+        int           cls;
+        int           b;
+        flit = o_cflit[lo];
+        in   = int'(flit.data[47:40]);
+        cls  = int'(flit.data[48]);
+        b    = in * NUM_CLASSES + cls;
+        if (in >= TILE_DIM || buf_q[b].size() == 0) begin
+          fail($sformatf(
+               "output %0d: flit of packet %0d that no row buffer holds", lo, flit.data[31:0]));
+          continue;
+        end
+        entry = buf_q[b][0];
+        want  = entry.flit;
+        if (want.head) want.age = AGE_BITS'(sat_age(int'(want.age) + cyc - 1 - entry.since));
+        if (flit !== want) begin
+          fail($sformatf(
+               "output %0d: flit %s, expected %s from row buffer %0d",
+               lo,
+               flit_text(
+                   flit
+               ),
+               flit_text(
+                   want
+               ),
+               b
+               ));
+        end
+        if (chan_open[lo] && entry.pkt != chan_pkt[lo]) begin
+          fail($sformatf(
+               "output %0d: packet %0d interleaved into packet %0d", lo, entry.pkt, chan_pkt[lo]));
+        end
+        if (!chan_open[lo] && !want.head) begin
+          fail($sformatf("output %0d: body flit of packet %0d without its head", lo, entry.pkt));
+        end
+        if (want.head) begin
+          if (int'(want.lout) != lo) begin
+            fail($sformatf("output %0d: head for local output %0d", lo, want.lout));
+          end
+          started[lo]   = 1'b1;
+          start_buf[lo] = b;
+          start_pkt[lo] = entry.pkt;
+          chan_pkt[lo]  = entry.pkt;
+          chan_need[lo] = int'(want.length) + 1;
+          chan_sent[lo] = 0;
+          room_col[lo][cls] -= chan_need[lo];
+        end
+        chan_sent[lo]++;
+        cov_flits++;
+        col_fill[lo][cls]++;
+        if (col_fill[lo][cls] > COL_BUF_FLITS) begin
+          fail($sformatf(
+               "output %0d: column buffer of class %0d holds %0d flits", lo, cls, col_fill[lo][cls]
+               ));
+        end
+        if (chan_sent[lo] > chan_need[lo]) begin
+          fail($sformatf("output %0d: packet %0d longer than its room", lo, entry.pkt));
+        end
+        if (want.tail) begin
+          if (chan_sent[lo] < chan_need[lo]) cov_short++;
+          room_col[lo][cls] += chan_need[lo] - chan_sent[lo];
+          chan_open[lo] = 1'b0;
+        end else begin
+          chan_open[lo] = 1'b1;
+        end
+        void'(buf_q[b].pop_front());
+        popped[in][cls] = 1'b1;
+      end
+    end
+
+    // Room returned to the inputs, one pulse per flit that left
+    for (int i = 0; i < TILE_DIM; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (o_room_ret[i][c] !== popped[i][c]) begin
+          fail($sformatf(
+               "input %0d class %0d: room return %0b, flit left %0b",
+               i,
+               c,
+               o_room_ret[i][c],
+               popped[i][c]
+               ));
+        end
+        if (o_room_ret[i][c]) room_in[i][c]++;
+      end
+    end
+
+    // Service rules for the starts in cycle c - 1
+    for (int lo = 0; lo < TILE_DIM; lo++) begin
+      int n1;
+      int n2;
+      n1 = 0;
+      n2 = 0;
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        if (elig_pkt[0][lo][b] >= 0) n1++;
+        if (elig_pkt[1][lo][b] >= 0) n2++;
+      end
+      if (started[lo]) begin
+        int b;
+        b = start_buf[lo];
+        if (elig_pkt[0][lo][b] != start_pkt[lo]) begin
+          fail($sformatf(
+               "output %0d: packet %0d started while not eligible (room or head)", lo, start_pkt[lo]
+               ));
+        end else if (elig_pkt[1][lo][b] == start_pkt[lo]) begin
+          for (int other = 0; other < NUM_BUFS; other++) begin
+            if (other == b || elig_pkt[1][lo][other] < 0 ||
+                elig_pkt[0][lo][other] != elig_pkt[1][lo][other])
+              continue;
+            cov_contest++;
+            if (elig_age[1][lo][other] > elig_age[1][lo][b]) begin
+              fail($sformatf(
+                   "output %0d: packet %0d age %0d started before packet %0d age %0d",
+                   lo,
+                   start_pkt[lo],
+                   elig_age[1][lo][b],
+                   elig_pkt[1][lo][other],
+                   elig_age[1][lo][other]
+                   ));
+            end else if (elig_age[1][lo][other] < elig_age[1][lo][b]) begin
+              cov_older++;
+            end else if (elig_age[1][lo][b] == AGE_TOP) begin
+              cov_sw_tie++;
+            end
+          end
+        end else begin
+          for (int other = 0; other < NUM_BUFS; other++) begin
+            if (other != b && elig_pkt[0][lo][other] >= 0 &&
+                elig_age[0][lo][other] > elig_age[0][lo][b]) begin
+              fail($sformatf(
+                   "output %0d: new packet %0d started before older packet %0d",
+                   lo,
+                   start_pkt[lo],
+                   elig_pkt[0][lo][other]
+                   ));
+            end
+          end
+          if (n1 == 1) cov_lone_arrival++;
+        end
+      end
+      if (was_free[lo] && n1 == 1) begin
+        cov_rule_lone++;
+        if (!started[lo]) begin
+          fail($sformatf("output %0d: lone eligible head not on the channel within one cycle", lo));
+        end
+      end
+      if (was_free[lo] && !had_head[lo] && n2 > 0) begin
+        cov_rule_idle++;
+        if (!started[lo]) begin
+          fail($sformatf("output %0d: channel idle while a head was eligible for two cycles", lo));
+        end
+      end
+
+      // Saturated heads are served round-robin
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        int p;
+        p = elig_pkt[1][lo][b];
+        if (p >= 0 && elig_pkt[0][lo][b] == p && elig_age[1][lo][b] == AGE_TOP) begin
+          if (sw_wait_pkt[lo][b] != p) begin
+            sw_wait_pkt[lo][b] = p;
+            sw_wait[lo][b]     = 0;
+          end
+          if (started[lo] && start_buf[lo] != b) begin
+            sw_wait[lo][b]++;
+            if (sw_wait[lo][b] > cov_sw_wait_max) cov_sw_wait_max = sw_wait[lo][b];
+            if (sw_wait[lo][b] > NUM_BUFS - 1) begin
+              fail($sformatf(
+                   "output %0d: saturated packet %0d passed over %0d times", lo, p, sw_wait[lo][b]
+                   ));
+            end
+          end
+        end else begin
+          sw_wait_pkt[lo][b] = -1;
+          sw_wait[lo][b]     = 0;
+        end
+      end
+
+      was_free[lo] = !chan_open[lo];
+      had_head[lo] = started[lo];
+    end
+
+    // Heads of S(c) and their eligibility
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      bit nine;
+      int pkts;
+      if (buf_q[b].size() > ROW_BUF_FLITS) begin
+        fail($sformatf("row buffer %0d holds %0d flits", b, buf_q[b].size()));
+      end
+      if (buf_q[b].size() > 0 && buf_q[b][0].since < 0) buf_q[b][0].since = cyc;
+      nine = 1'b1;
+      pkts = 0;
+      foreach (buf_q[b][k]) begin
+        if (int'(buf_q[b][k].flit.length) != MAX_PKT_FLITS - 1) nine = 1'b0;
+        if (k == 0 || buf_q[b][k].pkt != buf_q[b][k-1].pkt) pkts++;
+      end
+      if (nine && pkts > 1) begin
+        fail($sformatf("row buffer %0d holds %0d packets of nine flits", b, pkts));
+      end
+      if (nine && buf_q[b].size() == MAX_PKT_FLITS) cov_nine++;
+    end
+
+    for (int lo = 0; lo < TILE_DIM; lo++) begin
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        elig_pkt[1][lo][b] = elig_pkt[0][lo][b];
+        elig_age[1][lo][b] = elig_age[0][lo][b];
+        elig_pkt[0][lo][b] = -1;
+        elig_age[0][lo][b] = 0;
+        if (buf_q[b].size() > 0 && buf_q[b][0].flit.head && int'(buf_q[b][0].flit.lout) == lo) begin
+          buf_entry_t entry;
+          entry = buf_q[b][0];
+          if (room_col[lo][b%NUM_CLASSES] >= int'(entry.flit.length) + 1) begin
+            elig_pkt[0][lo][b] = entry.pkt;
+            elig_age[0][lo][b] = sat_age(int'(entry.flit.age) + cyc - entry.since);
+          end else begin
+            cov_room_block++;
+          end
+        end
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Run
+  // --------------------------------------------------------------------------
+  task automatic step();
+    check_returns();
+    check_lanes();
+    check_channels();
+    choose_grants();
+    save_lane_view();
+    apply_grants();
+    drive_room();
+    drive_requests();
+    drive_flits();
+  endtask
+
+  function automatic bit settled();
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slot_q[s].size() > 0 || due_q[s].size() > 0) return 1'b0;
+    end
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      if (buf_q[b].size() > 0) return 1'b0;
+    end
+    for (int k = 0; k < TILE_DIM; k++) begin
+      if (owed[k] > 0 || tx_q[k].size() > 0 || chan_open[k]) return 1'b0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (col_fill[k][c] > 0) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic run_phase(string name, int cycles);
+    $display("phase %-8s from cycle %0d for %0d cycles", name, cyc, cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      cyc++;
+      step();
+    end
+  endtask
+
+  task automatic set_knobs(int req, int grant, int pkt, int gap, int drain, int short_share,
+                           int len, int age, int hot);
+    gen_on      = 1'b1;
+    hold_grants = 1'b0;
+    req_pct     = req;
+    grant_pct   = grant;
+    pkt_pct     = pkt;
+    gap_pct     = gap;
+    drain_pct   = drain;
+    short_pct   = short_share;
+    len_mode    = len;
+    age_mode    = age;
+    hot_pct     = hot;
+    hot_lo      = $urandom_range(TILE_DIM - 1, 0);
+  endtask
+
+  task automatic require(string name, int value, int least);
+    $display("  %-28s %0d", name, value);
+    if (value < least) fail($sformatf("coverage: %s is %0d, needs %0d", name, value, least));
+  endtask
+
+  initial begin
+    errors   = 0;
+    cyc      = 0;
+    next_pkt = 0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_first[s] = 0;
+      in_view[s]    = 0;
+      view_has[s]   = 1'b0;
+    end
+    for (int k = 0; k < TILE_DIM; k++) begin
+      owed[k]      = 0;
+      chan_open[k] = 1'b0;
+      was_free[k]  = 1'b1;
+      had_head[k]  = 1'b0;
+      for (int t = 0; t < NUM_TAGS; t++) tag_busy[k][t] = 1'b0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        last_cgnt[k][v]   = -10;
+        rr_last_in[k][v]  = TILE_DIM - 1;
+        rr_prev_in[k][v]  = TILE_DIM - 1;
+        rr_last_cyc[k][v] = -10;
+        for (int i = 0; i < TILE_DIM; i++) lane_wait[k][v][i] = 0;
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        room_in[k][c]  = ROW_BUF_FLITS;
+        room_col[k][c] = COL_BUF_FLITS;
+        col_fill[k][c] = 0;
+      end
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        elig_pkt[0][k][b] = -1;
+        elig_pkt[1][k][b] = -1;
+        elig_age[0][k][b] = 0;
+        elig_age[1][k][b] = 0;
+        sw_wait[k][b]     = 0;
+        sw_wait_pkt[k][b] = -1;
+      end
+      d_req_valid[k]  = 1'b0;
+      d_req[k]        = '0;
+      d_flit_valid[k] = 1'b0;
+      d_flit[k]       = '0;
+      d_flit_col[k]   = '0;
+      d_cgnt_valid[k] = 1'b0;
+      d_cgnt[k]       = '0;
+      d_croom[k]      = '0;
+    end
+    other_pct = 8;
+    two_pct   = 50;
+    set_knobs(0, 0, 0, 0, 0, 0, 0, 0, 0);
+    gen_on = 1'b0;
+
+    rst_n  = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    step();
+
+    //        req grant pkt gap drain short len age hot
+    set_knobs(30, 40, 30, 15, 70, 15, 0, 0, 20);
+    run_phase("random", 6000);
+    set_knobs(4, 60, 3, 5, 100, 10, 0, 2, 0);
+    run_phase("sparse", 3000);
+    repeat (2) begin
+      set_knobs(20, 0, 40, 5, 25, 10, 0, 1, 60);
+      hold_grants = 1'b1;
+      run_phase("hold", AGE_TOP + 200);
+      set_knobs(3, 70, 40, 5, 25, 10, 0, 1, 60);
+      run_phase("release", 2000);
+    end
+    set_knobs(30, 50, 40, 10, 50, 0, 1, 0, 30);
+    run_phase("nine", 3000);
+    set_knobs(50, 80, 90, 0, 100, 0, 2, 2, 70);
+    run_phase("burst", 3000);
+    set_knobs(10, 50, 100, 0, 100, 0, 2, 3, 100);
+    run_phase("tie", 2000);
+    set_knobs(0, 100, 0, 0, 100, 0, 0, 0, 0);
+    gen_on = 1'b0;
+    $display("phase drain    from cycle %0d", cyc);
+    for (int k = 0; k < 20000 && !settled(); k++) begin
+      @(negedge clk);
+      cyc++;
+      step();
+    end
+    run_phase("idle", 10);
+
+    // Everything returned
+    if (!settled()) fail("traffic did not drain");
+    for (int k = 0; k < TILE_DIM; k++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (room_in[k][c] != ROW_BUF_FLITS) begin
+          fail($sformatf("input %0d class %0d: row room %0d at the end", k, c, room_in[k][c]));
+        end
+        if (room_col[k][c] != COL_BUF_FLITS) begin
+          fail($sformatf("output %0d class %0d: column room %0d at the end", k, c, room_col[k][c]));
+        end
+      end
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (o_lane[k][v].valid) fail($sformatf("lane %0d/%0d still valid at the end", k, v));
+      end
+    end
+
+    $display("coverage after %0d cycles, %0d flits", cyc, cov_flits);
+    require("lanes checked", cov_lane_valid, 1000);
+    require("lane age ties", cov_lane_tie, 20);
+    require("saturated lane grants", cov_lane_sat_gnt, 20);
+    require("lane round-robin wait", cov_lane_wait_max, 1);
+    require("two-request grants", cov_two, 20);
+    require("colliding grants", cov_collide, 20);
+    require("one-cycle grant returns", cov_fast, 50);
+    require("deny grants", cov_deny, 1);
+    require("requests for other tiles", cov_other_req, 10);
+    require("packets for other tiles", cov_other_flit, 10);
+    require("lone heads started", cov_lone_arrival, 50);
+    require("lone one-cycle rule", cov_rule_lone, 50);
+    require("no-idle rule", cov_rule_idle, 20);
+    require("contested starts", cov_contest, 50);
+    require("older head won", cov_older, 20);
+    require("saturated ties", cov_sw_tie, 20);
+    require("switch round-robin wait", cov_sw_wait_max, 1);
+    require("short packets", cov_short, 20);
+    require("full nine-flit buffers", cov_nine, 20);
+    require("channel bubbles", cov_gap, 20);
+    require("heads held for room", cov_room_block, 20);
+
+    if (errors != 0) $fatal(1, "tb_tile: %0d errors", errors);
+    $display("PASS tb_tile TILE_DIM=%0d", TILE_DIM);
+    $finish;
+  end
+
+endmodule

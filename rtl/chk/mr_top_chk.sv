@@ -1,0 +1,187 @@
+// ============================================================================
+// mr_top_chk.sv : port rules, output framing and grant tags of mr_top
+// ============================================================================
+
+module mr_top_chk
+  import mr_pkg::*;
+(
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic     [NUM_PORTS-1:0]                    out_valid,
+    input logic     [NUM_PORTS-1:0][   FLIT_WIDTH-1:0] out_data,
+    input logic     [NUM_PORTS-1:0][      VC_BITS-1:0] out_vc,
+    input logic     [NUM_PORTS-1:0]                    out_head,
+    input logic     [NUM_PORTS-1:0]                    out_tail,
+    input logic     [NUM_PORTS-1:0]                    out_err,
+    input logic     [NUM_PORTS-1:0]                    out_pool,
+    input logic     [NUM_PORTS-1:0]                    out_ready,
+    input logic     [NUM_PORTS-1:0]                    out_cr_valid,
+    input logic     [NUM_PORTS-1:0][CR_COUNT_BITS-1:0] out_cr_count,
+    input logic     [NUM_PORTS-1:0][    CONG_BITS-1:0] out_cr_cong,
+    input logic     [NUM_PORTS-1:0]                    link_up,
+    input logic     [NUM_PORTS-1:0]                    link_reset,
+          mr_row_if                                    rows        [NUM_PORTS],
+          mr_col_if                                    cols        [NUM_PORTS]
+);
+
+  localparam int NUM_TAGS = 1 << TAG_BITS;
+  localparam int UP_BITS = 2;
+  localparam logic [UP_BITS-1:0] UP_SETTLE = 2'd3;
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  a_link_reset_in_reset :
+  assert property (@(posedge clk) !rst_n |-> &link_reset);
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(|out_valid) && !(|out_cr_valid));
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic               fire;
+    logic               open_q;
+    logic [VC_BITS-1:0] vc_q;
+    logic               pool_q;
+    logic [UP_BITS-1:0] up_q;
+
+    // ------------------------------------------------------------------------
+    // Link
+    // ------------------------------------------------------------------------
+    // link_reset only falls after link_up has been seen low
+    a_link_reset_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        link_reset[p] && link_up[p] |=> link_reset[p]);
+
+    a_out_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid[p] && !out_ready[p] |=> out_valid[p] && $stable(
+        out_data[p]
+    ) && $stable(
+        out_vc[p]
+    ) && $stable(
+        out_head[p]
+    ) && $stable(
+        out_tail[p]
+    ) && $stable(
+        out_err[p]
+    ) && $stable(
+        out_pool[p]
+    ));
+
+    a_credit_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_cr_valid[p] |-> (out_cr_count[p] != '0) && (out_cr_cong[p] == '0));
+
+    // ------------------------------------------------------------------------
+    // Output framing
+    // ------------------------------------------------------------------------
+    // A packet cut by a link drop never gets its tail, so the framing state is
+    // cleared while link_up is low and checked once the link has been up for
+    // a few cycles.
+    assign fire = out_valid[p] && out_ready[p];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !link_up[p]) begin
+        open_q <= 1'b0;
+        up_q   <= '0;
+      end else begin
+        if (up_q != UP_SETTLE) begin
+          up_q <= up_q + 1'b1;
+        end
+        if (fire && out_head[p]) begin
+          open_q <= !out_tail[p];
+          vc_q   <= out_vc[p];
+          pool_q <= out_pool[p];
+        end else if (fire && out_tail[p]) begin
+          open_q <= 1'b0;
+        end
+      end
+    end
+
+    a_head_after_tail :
+    assert property (@(posedge clk) disable iff (!rst_n || up_q != UP_SETTLE)
+        fire && out_head[p] |-> !open_q);
+
+    a_payload_in_packet :
+    assert property (@(posedge clk) disable iff (!rst_n || up_q != UP_SETTLE)
+        fire && !out_head[p] |-> open_q && (out_vc[p] == vc_q) && (out_pool[p] == pool_q));
+
+    // ------------------------------------------------------------------------
+    // Grant tags of input p
+    // ------------------------------------------------------------------------
+    // A tag is pending from its request to its grant. A grant names only
+    // pending tags, and no tag is granted twice in one cycle.
+    logic [NUM_TAGS-1:0] pending_q;
+    logic [NUM_TAGS-1:0] granted;
+    logic                twice;
+
+    always_comb begin
+      granted = '0;
+      twice   = 1'b0;
+      for (int c = 0; c < TILE_DIM; c++) begin
+        if (rows[p].gnt_valid[c]) begin
+          twice                        = twice || granted[rows[p].gnt[c].tag0];
+          granted[rows[p].gnt[c].tag0] = 1'b1;
+          if (rows[p].gnt[c].two) begin
+            twice                        = twice || granted[rows[p].gnt[c].tag1];
+            granted[rows[p].gnt[c].tag1] = 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pending_q <= '0;
+      end else begin
+        pending_q <= pending_q & ~granted;
+        if (rows[p].req_valid) begin
+          pending_q[rows[p].req.tag] <= 1'b1;
+        end
+      end
+    end
+
+    a_grant_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) (granted & ~pending_q) == '0);
+
+    a_grant_once :
+    assert property (@(posedge clk) disable iff (!rst_n) !twice);
+
+    a_request_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rows[p].req_valid |-> !pending_q[rows[p].req.tag] || granted[rows[p].req.tag]);
+
+    // ------------------------------------------------------------------------
+    // Column grants of column slot p
+    // ------------------------------------------------------------------------
+    logic [TILE_DIM-1:0] col_grants;
+
+    for (genvar r = 0; r < TILE_DIM; r++) begin : g_tile
+      assign col_grants[r] = cols[p].gnt_valid[r];
+    end
+
+    a_one_column_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(col_grants));
+  end
+
+endmodule
+
+bind mr_top mr_top_chk u_mr_top_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .out_valid   (out_valid),
+    .out_data    (out_data),
+    .out_vc      (out_vc),
+    .out_head    (out_head),
+    .out_tail    (out_tail),
+    .out_err     (out_err),
+    .out_pool    (out_pool),
+    .out_ready   (out_ready),
+    .out_cr_valid(out_cr_valid),
+    .out_cr_count(out_cr_count),
+    .out_cr_cong (out_cr_cong),
+    .link_up     (link_up),
+    .link_reset  (link_reset),
+    .rows        (row_if),
+    .cols        (col_if)
+);
