@@ -13,7 +13,12 @@ MAKEFLAGS += --no-print-directory
 # linted as its own top.
 LINT_TOPS  ?= mr_top
 TOP        ?= mr_top
-ELAB_DIMS  ?= 2 8
+ELAB_DIMS  ?= 2
+# Yosys needs more than the machine's 24 GB for the whole top at full size,
+# so every unit is elaborated alone at full size. A tile alone leaves the other
+# tiles' elements of its column interfaces undriven, so its two logic blocks
+# stand in for it.
+ELAB_UNITS ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile_slots mr_tile_switch mr_col mr_tx mr_csr
 TEST_LIST  ?= dv/tests.txt
 KNOWN_LIST ?= dv/known_failures.txt
 
@@ -34,7 +39,10 @@ lint:
 	@scripts/lint.sh $(LINT_TOPS)
 
 elab:
-	@scripts/elab.sh $(TOP) $(ELAB_DIMS)
+	@status=0; \
+	scripts/elab.sh $(TOP) $(ELAB_DIMS) || status=1; \
+	for unit in $(ELAB_UNITS); do scripts/elab.sh $$unit 8 || status=1; done; \
+	exit $$status
 
 test:
 	@scripts/run_tests.sh $(TEST_LIST) $(KNOWN_LIST)

@@ -32,7 +32,7 @@ for dim in "$@"; do
 
   # read, loops and drivers, latches
   yosys -q -l "$log" -p "
-    read_slang -f $list --top $top
+    read_slang -f $list --top $top --allow-toplevel-iface-ports
     hierarchy -top $top
     proc
     check -assert

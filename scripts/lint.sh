@@ -58,12 +58,24 @@ for top in "${tops[@]}"; do
   fi
 done
 
+# Verilator needs more than the machine's 24 GB for the whole top at full
+# size, so there it lints every unit alone and slang takes the whole top.
+units=(mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile mr_col mr_tx mr_csr)
+
 for build in "${builds[@]}"; do
   read -r dim list <<<"$build"
   for top in "${listed[@]}"; do
-    run verilator "$dim" "$top" \
-      verilator --lint-only -Wall "${verilator_mode[@]}" --top-module "$top" \
-      rtl/lint_waivers.vlt -f "$list" -f "$checkers"
+    if [[ $top == mr_top && $dim == 8 ]]; then
+      for unit in "${units[@]}"; do
+        run verilator "$dim" "$unit" \
+          verilator --lint-only -Wall +define+MR_LINT_UNIT --top-module "$unit" \
+          rtl/lint_waivers.vlt -f "$list" -f "$checkers"
+      done
+    else
+      run verilator "$dim" "$top" \
+        verilator --lint-only -Wall "${verilator_mode[@]}" --top-module "$top" \
+        rtl/lint_waivers.vlt -f "$list" -f "$checkers"
+    fi
     run slang "$dim" "$top" \
       slang -Werror --error-limit 0 "${slang_mode[@]}" --top "$top" \
       -f "$list" -f "$checkers"
