@@ -27,8 +27,8 @@ yet says so, and the gap is also in the known-issues list of the README.
      - critical
      - After a grant the allocator ignores that tile lane and VC until the
        lane reflects the grant. Grants name the input.
-     - Request and grant Murphi model (make model). mr_col testbench, double
-       grant check. Top test credit conservation.
+     - make model (request and grant model). unit-col (double grant
+       check). top2-credit-race (credit conservation).
    * - R2
      - Two ordered packets of one input VC for one output VC reach saturated
        ages while a third holds the slot, and round-robin sends the second
@@ -37,14 +37,16 @@ yet says so, and the gap is also in the known-issues list of the README.
      - Requests of one input VC for one output and output VC leave in arrival
        order and are granted in slot order. Ages only decide between inputs
        and targets.
-     - Top test of ordered pairs with saturated ages.
+     - top2-age-tie saturates ages to a tie. A test of an ordered pair
+       with saturated ages is not written yet.
    * - R3
      - One endpoint streams one-flit packets to one output VC. One
        outstanding request and a six-cycle loop give 17 % of link rate.
      - major
      - A slot holds two requests and one grant may cover both. The window
        holds four packets per VC.
-     - Top single-flow test, 1 to 9 flits.
+     - top2-flow, which fails (known issue): 2-flit packets reach 0.50 of
+       link rate.
    * - R4
      - A neighbor's congestion field stays at its last high value because no
        credit is due, so idle traffic keeps going nonminimal.
@@ -65,14 +67,14 @@ yet says so, and the gap is also in the known-issues list of the README.
      - critical
      - An input with no head swaps at once. A write to a bank in use gets
        SLVERR.
-     - Top bank swap test with idle and down ports. mr_csr testbench.
+     - top2-bank-swap. unit-csr (SLVERR on a bank in use).
    * - R7
      - A core reset while the link layer keeps link_up high loses or doubles
        credits on both sides.
      - critical
      - link_reset per port, held from reset until link_up is seen low. A port
        is up only after link_up rises again.
-     - Top reset test in mid-traffic with link_up held high.
+     - top2-core-reset. unit-rx (reset with link_up held high).
    * - R8
      - An output goes down with grants in the fabric. Drop grants continue
        after link-up and a truncated old packet releases credits into the
@@ -81,8 +83,8 @@ yet says so, and the gap is also in the known-issues list of the README.
      - Drop grants only while the port is down. An epoch bit per output.
        No grants after link-up until old packets have passed. No release for
        old packets.
-     - Request and grant Murphi model. mr_col testbench. Top output link
-       down test.
+     - make model. unit-col (one and two link drops). top2-out-down,
+       which fails (known issue).
    * - R9
      - A head says 3 flits and 9 arrive, overrunning the reserved room. A head
        says 9 and 5 arrive, leaking 4 credits per packet.
@@ -90,7 +92,8 @@ yet says so, and the gap is also in the known-issues list of the README.
      - mr_rx ends a long packet at its length with err and drops the rest,
        returning their credits. Short packets refund their unused
        reservation at every stage.
-     - Link credit Murphi model. mr_rx testbench. Top length mismatch tests.
+     - make model (link credit model). unit-rx. unit-ibuf (refunds).
+       top2-length.
    * - R10
      - In a 63-to-1 hot spot with a 276-cycle credit delay about 116 flits
        are granted and unsent, and a head waits 679 cycles.
@@ -98,7 +101,8 @@ yet says so, and the gap is also in the known-issues list of the README.
      - A cap on granted and unsent flits per output (register, default 27).
        The wait is measured from the packet becoming its input's oldest for
        that output.
-     - Top hot-spot test at full size (make perf-hotspot).
+     - perf-hotspot in the testbench, not run because the full-size model
+       does not fit the machine (known issue).
    * - R11
      - A global port held at zero credits fills an input VC's window with
        packets bound to it, and nothing behind them can leave nonminimally.
@@ -119,14 +123,14 @@ yet says so, and the gap is also in the known-issues list of the README.
      - major
      - A second stage where timing needs it, with a one-cycle path for a
        lone requester. Registered eligibility. Latency recounted.
-     - Top zero-load latency test (make perf-latency). Synthesis timing is
-       not run yet.
+     - Per-unit latency checks in unit-ibuf, unit-tile and unit-col.
+       perf-latency and synthesis timing are not run yet (known issue).
    * - R14
      - With two single-port banks, one VC filling one bank halves the drain
        rate.
      - major
      - The flit RAM is one 1R1W array behind its wrapper.
-     - mr_ibuf testbench, two VCs draining at full rate.
+     - unit-ibuf, two VCs draining at full rate (1.00 flit per cycle).
 
 2 Second review
 ===============
@@ -151,8 +155,8 @@ cases. They are entered here as they were settled in the design.
      - The epoch flips only while packets of the current epoch are in
        flight. After link-up nothing is granted until every old packet has
        passed, so a second drop finds only old packets and keeps the epoch.
-     - Request and grant Murphi model. mr_col testbench, two link drops.
-       Top output link down test, twice.
+     - make model. unit-col (two link drops). top2-out-down, which fails
+       (known issue).
    * - S2
      - An ordered packet without an alternate is the only request that a
        tile presents for a starved output, so younger packets of other
@@ -171,4 +175,5 @@ cases. They are entered here as they were settled in the design.
      - A request ages only while it is the first ungranted request of its
        slot, and a second request of a slot is granted together with the
        first only when no other input waits on that output VC.
-     - Top hot-spot test at full size with a late-starting input.
+     - Not run. perf-hotspot needs the full-size model, and a
+       late-starting input is not yet part of it (known issue).

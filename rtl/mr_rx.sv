@@ -481,8 +481,22 @@ module mr_rx
   assign rtreq.head     = mr_head_t'(out_q.data[HEAD_BITS-1:0]);
   assign rtreq.in_vc    = out_q.vc;
 
-  assign cfg.rx_flit_in = out_valid_q;
-  assign cfg.rx_pkt_in  = rt_valid_q;
+  // link counters, every flit taken whether stored or dropped
+  logic flit_taken_q;
+  logic head_taken_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flit_taken_q <= 1'b0;
+      head_taken_q <= 1'b0;
+    end else begin
+      flit_taken_q <= take;
+      head_taken_q <= take && in_head;
+    end
+  end
+
+  assign cfg.rx_flit_in = flit_taken_q;
+  assign cfg.rx_pkt_in  = head_taken_q;
 
   // --------------------------------------------------------------------------
   // Receive credits

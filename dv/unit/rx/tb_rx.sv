@@ -195,6 +195,8 @@ module tb_rx;
   // link model
   int           link_model;  // 0 reset, 1 down, 2 up
   bit           exp_port_up;
+  bit           taken_prev;
+  bit           taken_head_prev;
   bit           exp_link_reset;
 
   // route model
@@ -601,8 +603,8 @@ module tb_rx;
       free_pool.push_back(wr.wr_pool);
     end
     if (rtreq.valid !== (wr.wr_valid && wr.wr_head)) fail("route request without a head write");
-    if (cfg.rx_flit_in !== wr.wr_valid) fail("flit strobe differs from the writes");
-    if (cfg.rx_pkt_in !== (wr.wr_valid && wr.wr_head)) fail("packet strobe differs from the heads");
+    if (cfg.rx_flit_in !== taken_prev) fail("flit strobe differs from the flits taken");
+    if (cfg.rx_pkt_in !== (taken_prev && taken_head_prev)) fail("packet strobe differs from the heads taken");
   endfunction
 
   // --------------------------------------------------------------------------
@@ -890,6 +892,8 @@ module tb_rx;
     in_tail  = f.valid ? f.tail : 1'($urandom);
     in_err   = f.valid ? f.err : 1'($urandom);
     in_pool  = f.valid ? f.pool : 1'($urandom);
+    taken_prev      = in_valid && cfg.port_up && rst_n;
+    taken_head_prev = in_head;
 
     cfg.tbl_wr_valid = 1'b0;
     if (table_writes.size() != 0) begin

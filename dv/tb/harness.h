@@ -1,0 +1,102 @@
+// ============================================================================
+// harness.h : clocking, neighbors, register access and end-of-test checks
+// ============================================================================
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "axi.h"
+#include "model.h"
+#include "neighbor.h"
+#include "pins.h"
+#include "regs.h"
+#include "scoreboard.h"
+
+namespace tb {
+
+class Harness {
+ public:
+  Harness(Dut* dut, uint64_t seed);
+
+  int ports() const { return P; }
+  bool irq() const { return asen_.irq; }
+  int P;
+  int tile;
+  Rng rng;
+  SwitchCfg cfg;
+  Scoreboard sb;
+  AxiMaster axi;
+  std::vector<LinkModel> link;
+  std::vector<Sender> tx;
+  std::vector<Receiver> rx;
+  bool rst_n = false;
+  uint64_t cycle = 0;
+
+  // per-cycle hooks, run after the outputs of the cycle are seen
+  std::vector<std::function<void()>> hooks;
+
+  // watchdog: cycles without an output flit while packets are owed
+  uint64_t watchdog = 20000;
+  bool watchdog_on = true;
+  uint64_t last_progress = 0;
+
+  // end-of-test options
+  bool check_out_counters = true;
+  bool allow_log_loss = false;
+  std::vector<reg::LogEntry> log;
+  uint32_t log_lost = 0;
+
+  // clocking
+  void step();
+  void run(uint64_t n);
+  bool run_until(const std::function<bool()>& cond, uint64_t limit, const char* what);
+  void reset(int cycles);
+
+  // registers
+  int write(uint16_t addr, uint32_t data);
+  uint32_t read(uint16_t addr, int* resp = nullptr);
+  void write_ok(uint16_t addr, uint32_t data);
+  uint32_t read_ok(uint16_t addr);
+
+  // configuration from cfg
+  void program_switch();
+  void program_table_entry(int bank, int table, int index);
+  void program_bank(int bank);
+  void swap_bank(int bank, bool wait_done = true);
+  void set_port_credit(int port, int reserve, int shared);
+  void links_hold(bool hold);
+  bool wait_links_up(uint64_t limit = 4000);
+  void start(const std::function<void()>& configure = nullptr);
+
+  // traffic
+  uint32_t next_id = 1;
+  TxPacket make_packet(const Header& h, int vc);
+  void send(int port, TxPacket p) { tx[port].queue[p.vc].push_back(std::move(p)); }
+  bool find_route(int in_port, int out_port, Phase phase, int cls, Header& h, int& in_vc,
+                  bool random_pick = true);
+
+  // end of test
+  bool drain(uint64_t limit = 200000);
+  void read_log();
+  void check_counters();
+  int finish();
+  void probe_output(int out_port, int out_vc, const Header& h, int in_vc,
+                    const std::vector<int>& inputs);
+
+ private:
+  void link_change(int port, bool up);
+
+  std::unique_ptr<Dut> dut_;
+  std::vector<PortDrive> drv_;
+  std::vector<PortSense> sen_;
+  AxiDrive adrv_;
+  AxiSense asen_;
+  std::vector<bool> seen_low_prev_;
+  int reset_cycles_ = 0;
+};
+
+}  // namespace tb

@@ -1,0 +1,475 @@
+// ============================================================================
+// scoreboard.cpp : packet expectations, output checks and event accounting
+// ============================================================================
+#include "scoreboard.h"
+
+#include <algorithm>
+#include <functional>
+
+namespace tb {
+
+bool Expect::may_deliver() const {
+  for (const Alt& a : alts)
+    if (a.deliver) return true;
+  return false;
+}
+
+bool Expect::must_deliver() const {
+  for (const Alt& a : alts)
+    if (!a.deliver) return false;
+  return !alts.empty();
+}
+
+static std::string alts_str(const Expect& e) {
+  std::string s;
+  char buf[96];
+  for (const Alt& a : e.alts) {
+    if (a.deliver)
+      snprintf(buf, sizeof buf, " [out %d vc %d]", a.port, a.vc);
+    else
+      snprintf(buf, sizeof buf, " [%s port %d vc %d]", ev_name(a.code), a.ev_port, a.ev_vc);
+    s += buf;
+  }
+  return s;
+}
+
+static std::string pkt_str(const Expect& e) {
+  char buf[200];
+  Header h = Header::unpack(e.header);
+  snprintf(buf, sizeof buf,
+           "pkt %u (in %d vc %d, head in @%llu, len %u, dst %u.%u.%u, nonmin %u, inter %u, "
+           "revised %u)",
+           e.id, e.in_port, e.in_vc, (unsigned long long)e.t_in, h.length, h.dst_group,
+           h.dst_switch, h.dst_endpoint, h.nonminimal, h.inter_group, h.revised);
+  return buf;
+}
+
+void Scoreboard::set_ports(int n) {
+  num_ports_ = n;
+  port_down_.assign(n, true);
+  out_open_.assign(n, OutOpen());
+}
+
+// ----------------------------------------------------------------------------
+// Output link state
+// ----------------------------------------------------------------------------
+void Scoreboard::set_port_down(int port, bool down) {
+  port_down_[port] = down;
+  if (!down) return;
+  for (auto& kv : pending_) {
+    Expect& e = kv.second;
+    if (e.rx_state == kRxDone) continue;
+    std::vector<Alt> extra;
+    for (const Alt& a : e.alts) {
+      if (!a.deliver || a.port != port) continue;
+      Alt d;
+      d.code = kEpochDiscard;
+      d.ev_port = port;
+      d.ev_vc = a.vc;
+      extra.push_back(d);
+      d.code = kDropDown;
+      d.ev_port = e.in_port;
+      d.ev_vc = e.in_vc;
+      extra.push_back(d);
+    }
+    e.alts.insert(e.alts.end(), extra.begin(), extra.end());
+  }
+}
+
+void Scoreboard::output_cut(int port) {
+  OutOpen& o = out_open_[port];
+  if (!o.open) return;
+  o.open = false;
+  auto it = pending_.find(o.id);
+  if (it == pending_.end()) return;
+  it->second.rx_state = kRxCut;
+}
+
+// ----------------------------------------------------------------------------
+// Input side
+// ----------------------------------------------------------------------------
+void Scoreboard::build_alts(Expect& e) {
+  std::vector<RouteResult> results;
+  results.push_back(route(*cfg_, cfg_->bank[cfg_->selected], e.in_port, e.in_vc, e.header));
+  if (swap_window_)
+    results.push_back(route(*cfg_, cfg_->bank[1 - cfg_->selected], e.in_port, e.in_vc, e.header));
+  for (const RouteResult& r : results) {
+    if (r.kind == RouteResult::kUnknown) {
+      error("testbench: %s routes through an unwritten table entry", pkt_str(e).c_str());
+      continue;
+    }
+    Alt a;
+    if (r.kind == RouteResult::kDeliver) {
+      a.deliver = true;
+      a.port = r.out_port;
+      a.vc = r.out_vc;
+    } else {
+      a.code = r.code;
+      a.ev_port = e.in_port;
+      a.ev_vc = e.in_vc;
+    }
+    e.alts.push_back(a);
+    if (a.deliver && port_down_[a.port]) {
+      Alt d;
+      d.code = kDropDown;
+      d.ev_port = e.in_port;
+      d.ev_vc = e.in_vc;
+      e.alts.push_back(d);
+      d.code = kEpochDiscard;
+      d.ev_port = a.port;
+      d.ev_vc = a.vc;
+      e.alts.push_back(d);
+    }
+  }
+}
+
+void Scoreboard::head_sent(const TxPacket& pkt, int port) {
+  if (pkt.stray) return;
+  Expect e;
+  e.id = pkt.id;
+  e.in_port = port;
+  e.in_vc = pkt.vc;
+  e.header = pkt.flits[0].header();
+  e.t_in = g_cycle;
+  e.seq = ++seq_;
+  e.link = pkt.flits;
+  build_alts(e);
+  ++injected;
+  if (pending_.count(e.id)) error("testbench: packet id %u used twice", e.id);
+  pending_[e.id] = std::move(e);
+}
+
+void Scoreboard::flit_sent(int port, const Flit& f) {
+  ++flits_in[port];
+  if (f.head) ++pkts_in[port];
+}
+
+void Scoreboard::build_body(Expect& e, const TxPacket& pkt, bool aborted) {
+  int m = pkt.sent;
+  Header h = Header::unpack(e.header);
+  int len = int(h.length);
+  bool bad = false;
+  for (const Alt& a : e.alts)
+    if (!a.deliver && a.code == kBadHead) bad = true;
+  e.body.clear();
+  e.flex = false;
+  if (bad) return;
+
+  bool tail = m > 0 && pkt.flits[m - 1].tail;
+  int stored;
+  int code = kEvNone;
+  if (aborted) {
+    stored = std::min(m, len + 1);
+    e.flex = true;
+    code = m > len + 1 ? kLenLong : kTruncDown;
+  } else if (m > len + 1 || (!tail && m == len + 1)) {
+    // flit length + 1 without a tail is already too long
+    stored = len + 1;
+    code = kLenLong;
+  } else if (!tail) {
+    stored = m;
+    e.flex = true;
+    code = pkt.open_end;
+  } else if (m < len + 1) {
+    stored = m;
+    code = kLenShort;
+  } else {
+    stored = m;
+  }
+  bool link_err = false;
+  for (int i = 0; i < stored; ++i) {
+    Flit f = pkt.flits[i];
+    if (f.err) link_err = true;
+    f.head = (i == 0);
+    f.tail = (i == stored - 1);
+    f.err = false;
+    e.body.push_back(f);
+  }
+  bool err = link_err || code != kEvNone;
+  e.body.back().err = err;
+  if (link_err) e.events.push_back({kLinkErr, e.in_port, e.in_vc});
+  if (code != kEvNone) e.events.push_back({code, e.in_port, e.in_vc});
+}
+
+void Scoreboard::packet_sent(const TxPacket& pkt, int port, bool aborted) {
+  if (pkt.stray) return;
+  auto it = pending_.find(pkt.id);
+  if (it == pending_.end()) return;
+  Expect& e = it->second;
+  build_body(e, pkt, aborted);
+  if (pkt.custom) pkt.custom(e, pkt.sent);
+  e.sent_done = true;
+  (void)port;
+  check_done(e);
+}
+
+// ----------------------------------------------------------------------------
+// Output side
+// ----------------------------------------------------------------------------
+void Scoreboard::flit_out(int port, const Flit& f) {
+  ++flits_out[port];
+  OutOpen& o = out_open_[port];
+  if (!o.open) {
+    if (!f.head) {
+      error("out %d: flit with no open packet: %s", port, flit_str(f).c_str());
+      return;
+    }
+    ++pkts_out[port];
+    uint32_t id = f.data[2];
+    auto it = pending_.find(id);
+    if (it == pending_.end()) {
+      error("out %d: head of an unknown or finished packet %u: %s", port, id,
+            flit_str(f).c_str());
+      return;
+    }
+    Expect& e = it->second;
+    if (e.rx_state != kRxNone) {
+      error("out %d: %s leaves a second time", port, pkt_str(e).c_str());
+      return;
+    }
+    bool ok = false;
+    for (const Alt& a : e.alts)
+      if (a.deliver && a.port == port && a.vc == f.vc) ok = true;
+    if (!ok)
+      error("out %d vc %d: %s expected%s", port, f.vc, pkt_str(e).c_str(), alts_str(e).c_str());
+    if (f.data != e.link[0].data)
+      error("out %d: head data of %s changed: %s", port, pkt_str(e).c_str(),
+            flit_str(f).c_str());
+
+    // order per input VC and output VC
+    uint64_t key = (uint64_t(e.in_port) << 24) | (uint64_t(e.in_vc) << 16) |
+                   (uint64_t(port) << 8) | uint64_t(f.vc);
+    auto ol = order_last_.find(key);
+    if (ol != order_last_.end() && ol->second > e.seq)
+      error("out %d vc %d: %s overtakes a packet sent before it on the same input VC", port,
+            f.vc, pkt_str(e).c_str());
+    order_last_[key] = e.seq;
+
+    // ordered flows
+    Header h = Header::unpack(e.header);
+    if (h.ordered) {
+      std::vector<uint32_t> flow = {h.src_group, h.src_switch, h.src_endpoint, h.dst_group,
+                                    h.dst_switch, h.dst_endpoint, h.cls};
+      auto fl = flow_last_.find(flow);
+      if (fl != flow_last_.end() && fl->second > e.seq)
+        error("out %d: ordered %s overtakes a packet sent before it in its flow", port,
+              pkt_str(e).c_str());
+      flow_last_[flow] = e.seq;
+    }
+
+    e.rx_state = kRxOpen;
+    e.rx_port = port;
+    e.rx_vc = f.vc;
+    e.rx_pool = f.pool;
+    e.t_out = g_cycle;
+    e.rx.push_back(f);
+    o.open = true;
+    o.id = id;
+    if (on_head_out) on_head_out(e, port);
+  } else {
+    auto it = pending_.find(o.id);
+    if (it == pending_.end()) {
+      o.open = false;
+      return;
+    }
+    Expect& e = it->second;
+    if (f.head) {
+      error("out %d: head of another packet inside %s: %s", port, pkt_str(e).c_str(),
+            flit_str(f).c_str());
+      e.rx_state = kRxCut;
+      o.open = false;
+      flit_out(port, f);
+      return;
+    }
+    if (f.vc != e.rx_vc || f.pool != e.rx_pool)
+      error("out %d: %s changes VC or pool inside the packet: %s (head vc %d pool %d)", port,
+            pkt_str(e).c_str(), flit_str(f).c_str(), e.rx_vc, e.rx_pool);
+    size_t idx = e.rx.size();
+    bool added = f.tail && f.err && f.zero_data();
+    if (!added && (idx >= e.link.size() || f.data != e.link[idx].data))
+      error("out %d: flit %zu of %s differs: %s", port, idx, pkt_str(e).c_str(),
+            flit_str(f).c_str());
+    e.rx.push_back(f);
+  }
+  if (f.tail) {
+    Expect& e = pending_[o.id];
+    o.open = false;
+    e.rx_state = kRxDone;
+    e.t_tail = g_cycle;
+    if (on_tail_out) on_tail_out(e, port);
+    check_done(e);
+  }
+}
+
+void Scoreboard::check_done(Expect& e) {
+  if (!e.sent_done || e.rx_state != kRxDone) return;
+  const std::vector<Flit>& b = e.body;
+  const std::vector<Flit>& r = e.rx;
+  bool ok = true;
+  std::string why;
+  if (b.empty()) {
+    ok = false;
+    why = "packet should have been dropped";
+  } else if (!e.flex) {
+    if (r.size() != b.size()) {
+      ok = false;
+      why = "flit count " + std::to_string(r.size()) + " expected " + std::to_string(b.size());
+    }
+    for (size_t i = 0; ok && i < r.size(); ++i) {
+      if (r[i].data != b[i].data || r[i].head != b[i].head || r[i].tail != b[i].tail ||
+          r[i].err != b[i].err) {
+        ok = false;
+        why = "flit " + std::to_string(i) + " is " + flit_str(r[i]) + " expected " +
+              flit_str(b[i]);
+      }
+    }
+  } else {
+    size_t k = b.size();
+    if (r.size() != k && r.size() != k + 1) {
+      ok = false;
+      why = "truncated packet has " + std::to_string(r.size()) + " flits, stored " +
+            std::to_string(k);
+    }
+    for (size_t i = 0; ok && i < k; ++i) {
+      bool last = (i + 1 == r.size());
+      if (r[i].data != b[i].data || r[i].head != (i == 0) || r[i].tail != last ||
+          r[i].err != last) {
+        ok = false;
+        why = "flit " + std::to_string(i) + " is " + flit_str(r[i]);
+      }
+    }
+    if (ok && r.size() == k + 1) {
+      const Flit& a = r[k];
+      if (!a.zero_data() || a.head || !a.tail || !a.err) {
+        ok = false;
+        why = "added tail is " + flit_str(a);
+      }
+    }
+  }
+  if (!ok) error("out %d: %s: %s", e.rx_port, pkt_str(e).c_str(), why.c_str());
+  retire(e);
+}
+
+void Scoreboard::retire(Expect& e) {
+  ++delivered;
+  delivered_flits += e.rx.size();
+  for (const reg::LogEntry& ev : e.events) shape_events_.push_back(ev);
+  if (keep_delivered) done_list.push_back(e);
+  pending_.erase(e.id);
+}
+
+// ----------------------------------------------------------------------------
+// Reset and end of test
+// ----------------------------------------------------------------------------
+void Scoreboard::core_reset() {
+  pending_.clear();
+  order_last_.clear();
+  flow_last_.clear();
+  extra_events_.clear();
+  shape_events_.clear();
+  for (auto& o : out_open_) o = OutOpen();
+  for (int p = 0; p < 64; ++p) flits_in[p] = pkts_in[p] = flits_out[p] = pkts_out[p] = 0;
+}
+
+int Scoreboard::outstanding_must() const {
+  int n = 0;
+  for (const auto& kv : pending_) {
+    const Expect& e = kv.second;
+    if (!e.sent_done || e.rx_state == kRxOpen) {
+      ++n;
+      continue;
+    }
+    if (e.must_deliver() && e.rx_state != kRxCut) ++n;
+  }
+  return n;
+}
+
+int Scoreboard::outstanding_any() const { return int(pending_.size()); }
+
+void Scoreboard::report_outstanding(int limit) const {
+  int n = 0;
+  for (const auto& kv : pending_) {
+    const Expect& e = kv.second;
+    if (e.must_deliver() || !e.sent_done || e.rx_state == kRxOpen) {
+      info("  outstanding %s sent_done %d rx_state %d rx %zu flits, expected%s",
+           pkt_str(e).c_str(), e.sent_done, e.rx_state, e.rx.size(), alts_str(e).c_str());
+      if (++n >= limit) break;
+    }
+  }
+}
+
+int Scoreboard::finish(const std::vector<reg::LogEntry>& log) {
+  int before = g_errors;
+  std::vector<reg::LogEntry> seen = log;
+  auto take = [&](int code, int port, int vc) {
+    for (size_t i = 0; i < seen.size(); ++i) {
+      if (seen[i].code == code && seen[i].port == port && seen[i].vc == vc) {
+        seen.erase(seen.begin() + i);
+        return true;
+      }
+    }
+    return false;
+  };
+
+  // definite events
+  std::vector<reg::LogEntry> need = extra_events_;
+  need.insert(need.end(), shape_events_.begin(), shape_events_.end());
+  for (const auto& kv : pending_)
+    for (const reg::LogEntry& ev : kv.second.events) need.push_back(ev);
+  for (const reg::LogEntry& ev : need)
+    if (!take(ev.code, ev.port, ev.vc))
+      error("missing log event %s port %d vc %d", ev_name(ev.code), ev.port, ev.vc);
+
+  // undelivered packets against the remaining events, as a bipartite matching
+  std::vector<const Expect*> left;
+  for (const auto& kv : pending_) {
+    const Expect* e = &kv.second;
+    if (e->rx_state == kRxOpen || (e->rx_state == kRxDone && !e->sent_done)) {
+      error("%s is incomplete at the end (rx %zu flits, sent_done %d)", pkt_str(*e).c_str(),
+            e->rx.size(), e->sent_done);
+      continue;
+    }
+    left.push_back(e);
+  }
+  std::sort(left.begin(), left.end(),
+            [](const Expect* a, const Expect* b) { return a->id < b->id; });
+  std::vector<std::vector<int>> cand(left.size());
+  for (size_t i = 0; i < left.size(); ++i) {
+    const Expect* e = left[i];
+    for (const Alt& a : e->alts) {
+      if (a.deliver) continue;
+      if (e->rx_state == kRxCut && a.code != kEpochDiscard) continue;
+      for (size_t j = 0; j < seen.size(); ++j)
+        if (seen[j].code == a.code && seen[j].port == a.ev_port && seen[j].vc == a.ev_vc)
+          cand[i].push_back(int(j));
+    }
+  }
+  std::vector<int> owner(seen.size(), -1);
+  std::function<bool(int, std::vector<char>&)> augment = [&](int i, std::vector<char>& used) {
+    for (int j : cand[size_t(i)]) {
+      if (used[size_t(j)]) continue;
+      used[size_t(j)] = 1;
+      if (owner[size_t(j)] < 0 || augment(owner[size_t(j)], used)) {
+        owner[size_t(j)] = i;
+        return true;
+      }
+    }
+    return false;
+  };
+  for (size_t i = 0; i < left.size(); ++i) {
+    std::vector<char> used(seen.size(), 0);
+    if (!augment(int(i), used))
+      error("%s was not delivered and no log event explains it; expected%s%s",
+            pkt_str(*left[i]).c_str(), alts_str(*left[i]).c_str(),
+            left[i]->rx_state == kRxCut ? " (cut at output link down)" : "");
+  }
+  std::vector<reg::LogEntry> rest;
+  for (size_t j = 0; j < seen.size(); ++j)
+    if (owner[j] < 0) rest.push_back(seen[j]);
+  seen = rest;
+  for (const reg::LogEntry& ev : seen)
+    error("unexpected log event %s port %d vc %d", ev_name(ev.code), ev.port, ev.vc);
+  return g_errors - before;
+}
+
+}  // namespace tb

@@ -1,0 +1,323 @@
+// ============================================================================
+// test_lib.cpp : switch setup, heads and traffic shared by the tests
+// ============================================================================
+#include "test_lib.h"
+
+#include <algorithm>
+
+namespace tb {
+
+// ----------------------------------------------------------------------------
+// Switch setup
+// ----------------------------------------------------------------------------
+void config_switch(Harness& h, const std::vector<int>& roles) {
+  SwitchCfg& c = h.cfg;
+  int P = h.P;
+  c.my_group = 3;
+  c.my_switch = 5;
+  c.group_count = uint32_t(std::max(8, 2 * P));
+  c.mask = 0;
+  for (int p = 0; p < 64; ++p) c.role[p] = p < P ? uint8_t(roles[size_t(p) % roles.size()]) : 0;
+  for (int b = 0; b < 2; ++b) {
+    Bank& k = c.bank[b];
+    k = Bank();
+    for (int e = 0; e < 64; ++e) k.ep[e] = {uint8_t(e % P), true, true};
+    k.ep[kEpInvalid] = {0, false, true};
+    k.ep[kEpMissing] = {uint8_t(P < 64 ? 63 : 0), P < 64, true};
+    for (int s = 0; s < 32; ++s) k.sw[s] = {uint8_t(s % P), true, true};
+    k.sw[kSwInvalid] = {1, false, true};
+    for (uint32_t g = 0; g < c.group_count; ++g) {
+      GroupEntry& e = k.group[g];
+      e.port0 = uint8_t(g % uint32_t(P));
+      e.valid0 = true;
+      e.port1 = uint8_t((g + 1) % uint32_t(P));
+      e.valid1 = true;
+      e.hops = 1;
+      e.known = true;
+    }
+    for (int p = 0; p < P; ++p) {
+      GroupEntry& e = k.group[kInterBase + p];
+      e = GroupEntry();
+      e.port0 = uint8_t(p);
+      e.valid0 = true;
+      e.hops = 2;
+      e.known = true;
+    }
+    // fallback and unusable entries
+    GroupEntry f;
+    f.known = true;
+    f.port0 = 0;
+    f.valid0 = false;
+    f.port1 = uint8_t(1 % P);
+    f.valid1 = true;
+    k.group[kGrpFallback] = f;
+    f.valid1 = false;
+    k.group[kGrpNone] = f;
+    f.port0 = uint8_t(P < 64 ? 62 : 0);
+    f.valid0 = P < 64;
+    f.valid1 = true;
+    f.port1 = uint8_t(2 % P);
+    k.group[kGrpMissing] = f;
+  }
+}
+
+void set_neighbor_delays(Harness& h) {
+  for (int p = 0; p < h.P; ++p) {
+    if (h.cfg.role[p] == kGlobal) {
+      h.rx[p].delay_min = 276;
+      h.rx[p].delay_max = 276;
+    } else {
+      h.rx[p].delay_min = 20;
+      h.rx[p].delay_max = 40;
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Headers
+// ----------------------------------------------------------------------------
+Header fill_source(Harness& h, Header b, int in_port) {
+  b.src_switch = uint32_t(in_port % 32);
+  b.src_endpoint = uint32_t(in_port);
+  if (h.cfg.role[in_port] == kEndpoint)
+    b.src_group = h.cfg.my_group;
+  else
+    b.src_group = uint32_t(h.rng.range(0, 511));
+  return b;
+}
+
+// One head toward out_port in the given phase, built from the table layout of
+// config_switch; the model decides the outcome.
+bool head_for(Harness& h, int out_port, Phase phase, bool nonmin, bool revised, Header& hd) {
+  const SwitchCfg& c = h.cfg;
+  int P = h.P;
+  hd.nonminimal = 0;
+  hd.inter_group = uint32_t(h.rng.range(0, 511));
+  hd.revised = revised;
+  switch (phase) {
+    case kEjection: {
+      std::vector<int> es;
+      for (int e = 0; e < kEpSpecial; ++e)
+        if (e % P == out_port) es.push_back(e);
+      if (es.empty()) return false;
+      hd.dst_group = c.my_group;
+      hd.dst_switch = c.my_switch;
+      hd.dst_endpoint = uint32_t(es[size_t(h.rng.range(0, int(es.size()) - 1))]);
+      return true;
+    }
+    case kDestination: {
+      std::vector<int> ss;
+      for (int s = 0; s < kSwInvalid; ++s)
+        if (s % P == out_port && uint32_t(s) != c.my_switch) ss.push_back(s);
+      if (ss.empty()) return false;
+      hd.dst_group = c.my_group;
+      hd.dst_switch = uint32_t(ss[size_t(h.rng.range(0, int(ss.size()) - 1))]);
+      hd.dst_endpoint = uint32_t(h.rng.range(0, 63));
+      return true;
+    }
+    default: {
+      std::vector<uint32_t> gs;
+      for (uint32_t g = 0; g < c.group_count; ++g)
+        if (int(g % uint32_t(P)) == out_port && g != c.my_group) gs.push_back(g);
+      hd.dst_switch = uint32_t(h.rng.range(0, 31));
+      hd.dst_endpoint = uint32_t(h.rng.range(0, 63));
+      if (phase == kSource && nonmin) {
+        hd.nonminimal = 1;
+        hd.inter_group = uint32_t(kInterBase + out_port);
+        do {
+          hd.dst_group = uint32_t(h.rng.range(0, int(c.group_count) - 1));
+        } while (hd.dst_group == c.my_group);
+        return true;
+      }
+      if (gs.empty()) return false;
+      hd.dst_group = gs[size_t(h.rng.range(0, int(gs.size()) - 1))];
+      if (phase == kIntermediate) {
+        hd.nonminimal = 1;
+        hd.inter_group = c.my_group;
+      } else if (hd.inter_group == c.my_group) {
+        hd.inter_group = (hd.inter_group + 1) & 0x1ff;
+      }
+      return true;
+    }
+  }
+}
+
+// Any head the tables know, legal or not.
+Header random_head(Harness& h, int in_port) {
+  const SwitchCfg& c = h.cfg;
+  Header hd;
+  int kind = h.rng.range(0, 9);
+  if (kind < 3) {
+    hd.dst_group = c.my_group;
+    hd.dst_switch = c.my_switch;
+    hd.dst_endpoint = uint32_t(h.rng.range(0, 63));
+  } else if (kind < 5) {
+    hd.dst_group = c.my_group;
+    hd.dst_switch = uint32_t(h.rng.range(0, 31));
+    hd.dst_endpoint = uint32_t(h.rng.range(0, 63));
+  } else {
+    hd.dst_group = uint32_t(h.rng.range(0, int(c.group_count) + 1));
+    hd.dst_switch = uint32_t(h.rng.range(0, 31));
+    hd.dst_endpoint = uint32_t(h.rng.range(0, 63));
+    if (kind >= 7) {
+      hd.nonminimal = 1;
+      int pick = h.rng.range(0, 3);
+      if (pick == 0)
+        hd.inter_group = c.my_group;
+      else if (pick == 1)
+        hd.inter_group = uint32_t(kGrpFallback + h.rng.range(0, 2));
+      else
+        hd.inter_group = uint32_t(kInterBase + h.rng.range(0, h.P - 1));
+    }
+  }
+  hd.revised = h.rng.chance(0.2);
+  hd.length = uint32_t(h.rng.range(0, 8));
+  hd.cls = uint32_t(h.rng.range(0, 1));
+  return fill_source(h, hd, in_port);
+}
+
+// ----------------------------------------------------------------------------
+// Routes that deliver, per input
+// ----------------------------------------------------------------------------
+std::vector<Route> deliverable(Harness& h, int in_port) {
+  std::vector<Route> out;
+  const Phase phases[] = {kEjection, kDestination, kSource, kSource, kSource, kIntermediate};
+  for (int o = 0; o < h.P; ++o) {
+    for (int k = 0; k < 6; ++k) {
+      for (int level = 0; level < 4; ++level) {
+        if (input_rank(h.cfg.role[in_port], level) < 0) continue;
+        Header hd;
+        if (!head_for(h, o, phases[k], k == 3, k == 4, hd)) continue;
+        hd = fill_source(h, hd, in_port);
+        RouteResult r = route(h.cfg, h.cfg.bank[h.cfg.selected], in_port, level, hd.pack());
+        if (r.kind != RouteResult::kDeliver) continue;
+        out.push_back({o, phases[k], k == 3, k == 4, level});
+      }
+    }
+  }
+  return out;
+}
+
+TxPacket packet_on(Harness& h, int in_port, const Route& r, int cls, int length) {
+  Header hd;
+  head_for(h, r.out, r.phase, r.nonmin, r.revised, hd);
+  hd = fill_source(h, hd, in_port);
+  hd.cls = uint32_t(cls);
+  hd.length = uint32_t(length);
+  hd.ordered = h.rng.chance(0.3);
+  return h.make_packet(hd, (cls << 2) | r.level);
+}
+
+TxPacket eject_packet(Harness& h, int in_port, int out_port, int cls, int length) {
+  Header hd;
+  head_for(h, out_port, kEjection, false, false, hd);
+  hd = fill_source(h, hd, in_port);
+  hd.cls = uint32_t(cls);
+  hd.length = uint32_t(length);
+  return h.make_packet(hd, cls << 2);
+}
+
+RouteResult predict(Harness& h, int in_port, const TxPacket& p) {
+  return route(h.cfg, h.cfg.bank[h.cfg.selected], in_port, p.vc, p.flits[0].header());
+}
+
+// ----------------------------------------------------------------------------
+// Batches that keep the error log from overflowing
+// ----------------------------------------------------------------------------
+void send_batched(Harness& h, std::vector<Planned>& list, int max_drops) {
+  size_t i = 0;
+  while (i < list.size()) {
+    int drops = 0;
+    while (i < list.size() && drops < max_drops) {
+      if (list[i].drop) ++drops;
+      h.send(list[i].port, std::move(list[i].pkt));
+      ++i;
+    }
+    h.drain();
+    h.read_log();
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Random traffic
+// ----------------------------------------------------------------------------
+TrafficGen::TrafficGen(Harness& h, const TrafficOpts& o) : h_(h), o_(o) {
+  routes_.resize(size_t(h.P));
+  for (int p = 0; p < h.P; ++p) routes_[size_t(p)] = deliverable(h, p);
+  left_.assign(size_t(h.P), o.packets_per_port);
+  if (o_.inputs.empty())
+    for (int p = 0; p < h.P; ++p) o_.inputs.push_back(p);
+  if (o_.outputs.empty())
+    for (int p = 0; p < h.P; ++p) o_.outputs.push_back(p);
+}
+
+bool TrafficGen::done() const {
+  for (int p : o_.inputs)
+    if (left_[size_t(p)] > 0) return false;
+  return true;
+}
+
+void TrafficGen::tick() {
+  for (int p : o_.inputs) {
+    if (left_[size_t(p)] == 0 || !h_.link[p].core_up) continue;
+    if (h_.tx[p].queued() >= o_.queue_depth) continue;
+    TxPacket pkt;
+    const std::vector<Route>& rs = routes_[size_t(p)];
+    if (h_.rng.chance(o_.drop_rate)) {
+      Header hd = random_head(h_, p);
+      int vc = h_.rng.range(0, 7);
+      if (h_.rng.chance(0.7)) vc = int(hd.cls << 2) | (vc & 3);
+      pkt = h_.make_packet(hd, vc);
+    } else {
+      int out = o_.outputs[size_t(h_.rng.range(0, int(o_.outputs.size()) - 1))];
+      std::vector<const Route*> to;
+      for (const Route& r : rs)
+        if (r.out == out) to.push_back(&r);
+      if (to.empty()) continue;
+      const Route& r = *to[size_t(h_.rng.range(0, int(to.size()) - 1))];
+      pkt = packet_on(h_, p, r, h_.rng.range(0, 1), h_.rng.range(o_.min_len, o_.max_len));
+    }
+    h_.send(p, std::move(pkt));
+    --left_[size_t(p)];
+  }
+}
+
+void random_traffic(Harness& h, const TrafficOpts& o) {
+  TrafficGen gen(h, o);
+  uint64_t next_log = h.cycle + 200;
+  while (!gen.done()) {
+    gen.tick();
+    h.step();
+    if (h.cycle >= next_log) {
+      h.read_log();
+      next_log = h.cycle + 200;
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Credit probes of outputs after traffic
+// ----------------------------------------------------------------------------
+void probe_outputs(Harness& h, const std::vector<int>& outs) {
+  for (int o : outs) {
+    int role = h.cfg.role[o];
+    Phase phase = role == kEndpoint ? kEjection : (role == kLocal ? kDestination : kSource);
+    if (role == kOff) continue;
+    Header hd;
+    if (!head_for(h, o, phase, false, false, hd)) continue;
+    hd.src_group = h.cfg.my_group;
+    std::vector<int> ins;
+    int out_vc = -1;
+    for (int i = 0; i < h.P; ++i) {
+      RouteResult r = route(h.cfg, h.cfg.bank[h.cfg.selected], i, 0, hd.pack());
+      if (r.kind == RouteResult::kDeliver && r.out_port == o && h.link[i].core_up) {
+        ins.push_back(i);
+        out_vc = r.out_vc;
+      }
+    }
+    if (ins.empty()) continue;
+    h.probe_output(o, out_vc, hd, 0, ins);
+  }
+}
+
+}  // namespace tb

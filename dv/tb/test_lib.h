@@ -1,0 +1,74 @@
+// ============================================================================
+// test_lib.h : switch setup, heads and traffic shared by the tests
+// ============================================================================
+#pragma once
+
+#include <vector>
+
+#include "harness.h"
+
+namespace tb {
+
+// ----------------------------------------------------------------------------
+// Table layout of config_switch
+// ----------------------------------------------------------------------------
+constexpr int kEpSpecial   = 62;
+constexpr int kEpInvalid   = 62;
+constexpr int kEpMissing   = 63;
+constexpr int kSwInvalid   = 30;
+constexpr int kInterBase   = 200;
+constexpr int kGrpFallback = 400;
+constexpr int kGrpNone     = 401;
+constexpr int kGrpMissing  = 402;
+
+struct Route {
+  int out;
+  Phase phase;
+  bool nonmin;
+  bool revised;
+  int level;
+};
+
+struct Planned {
+  int port;
+  TxPacket pkt;
+  bool drop;
+};
+
+struct TrafficOpts {
+  int packets_per_port = 200;
+  int queue_depth = 6;
+  double drop_rate = 0.0;
+  int min_len = 0;
+  int max_len = 8;
+  std::vector<int> inputs;
+  std::vector<int> outputs;
+};
+
+class TrafficGen {
+ public:
+  TrafficGen(Harness& h, const TrafficOpts& o);
+  void tick();
+  bool done() const;
+
+ private:
+  Harness& h_;
+  TrafficOpts o_;
+  std::vector<std::vector<Route>> routes_;
+  std::vector<int> left_;
+};
+
+void config_switch(Harness& h, const std::vector<int>& roles);
+void set_neighbor_delays(Harness& h);
+Header fill_source(Harness& h, Header b, int in_port);
+bool head_for(Harness& h, int out_port, Phase phase, bool nonmin, bool revised, Header& hd);
+Header random_head(Harness& h, int in_port);
+std::vector<Route> deliverable(Harness& h, int in_port);
+TxPacket packet_on(Harness& h, int in_port, const Route& r, int cls, int length);
+RouteResult predict(Harness& h, int in_port, const TxPacket& p);
+void send_batched(Harness& h, std::vector<Planned>& list, int max_drops);
+void random_traffic(Harness& h, const TrafficOpts& o);
+void probe_outputs(Harness& h, const std::vector<int>& outs);
+TxPacket eject_packet(Harness& h, int in_port, int out_port, int cls, int length);
+
+}  // namespace tb

@@ -1,0 +1,181 @@
+// ============================================================================
+// test_link.cpp : link down and up, and core reset under traffic
+// ============================================================================
+#include "test_lib.h"
+
+namespace tb {
+
+static const std::vector<int> kAllEndpoints = {kEndpoint};
+
+// ----------------------------------------------------------------------------
+// Input link down with packets open
+// ----------------------------------------------------------------------------
+void test_in_down(Harness& h) {
+  config_switch(h, kAllEndpoints);
+  set_neighbor_delays(h);
+  h.start();
+  int P = h.P;
+  for (int round = 0; round < 3 * P; ++round) {
+    int d = round % P;
+    h.tx[d].gap = 0.6;
+    for (int k = 0; k < 8; ++k) {
+      int o = (d + 1 + k % (P - 1)) % P;
+      h.send(d, eject_packet(h, d, o, k & 1, 8));
+    }
+    h.run_until([&] { return h.tx[d].open_count() >= 1 + (round & 1); }, 2000,
+                "open packets at the sender");
+    h.run(uint64_t(h.rng.range(0, 3)));
+    info("input %d down with %d packets open", d, h.tx[d].open_count());
+    h.link[d].down_until = h.cycle + uint64_t(h.rng.range(5, 60));
+    h.run(2);
+    h.wait_links_up();
+    h.tx[d].gap = 0.0;
+    h.drain();
+    h.read_log();
+  }
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Output link down and up with packets in flight, twice in a row
+// ----------------------------------------------------------------------------
+void test_out_down(Harness& h) {
+  config_switch(h, kAllEndpoints);
+  set_neighbor_delays(h);
+  h.start();
+  h.check_out_counters = false;
+  int P = h.P;
+  int d = 2 % P;
+
+  for (int p = 0; p < P; ++p) h.tx[p].gap = 0.6;
+  TrafficOpts o;
+  o.packets_per_port = 1000000;
+  o.queue_depth = 3;
+  TrafficGen gen(h, o);
+  bool running = true;
+  h.hooks.push_back([&] {
+    if (running) gen.tick();
+  });
+  auto run_reading = [&](uint64_t n) {
+    uint64_t end = h.cycle + n;
+    while (h.cycle < end) {
+      h.run(20);
+      h.read_log();
+    }
+  };
+  run_reading(600);
+  for (int rep = 0; rep < 3; ++rep) {
+    info("output %d down", d);
+    h.link[d].down_until = h.cycle + uint64_t(rep == 1 ? 3 : 40);
+    run_reading(60);
+    while (!h.link[d].core_up) run_reading(20);
+    info("output %d up", d);
+    run_reading(rep == 0 ? 30 : 400);
+  }
+  running = false;
+  h.drain();
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Output link down while granted packets wait for out_ready
+// ----------------------------------------------------------------------------
+void test_out_down_stall(Harness& h) {
+  config_switch(h, kAllEndpoints);
+  set_neighbor_delays(h);
+  h.start();
+  h.check_out_counters = false;
+  int P = h.P;
+  int d = 2 % P;
+
+  // packets held at a stalled output when its link goes down
+  h.rx[d].ready_fn = [](uint64_t) { return false; };
+  int held = 0;
+  for (int i = 0; i < P; ++i) {
+    if (i == d) continue;
+    for (int k = 0; k < 2; ++k, ++held) h.send(i, eject_packet(h, i, d, k, 4));
+  }
+  h.run(200);
+  info("output %d down with %d packets waiting for out_ready", d, held);
+  h.link[d].down_until = h.cycle + 40;
+  h.run(60);
+  h.rx[d].ready_fn = nullptr;
+  h.wait_links_up();
+  for (int i = 0; i < P; ++i)
+    if (i != d) h.send(i, eject_packet(h, i, d, 0, 2));
+  h.drain();
+  h.read_log();
+  if (h.rx[d].flits_received != uint64_t(3 * (P - 1)))
+    error("output %d: %llu flits after the link came back, expected %d", d,
+          (unsigned long long)h.rx[d].flits_received, 3 * (P - 1));
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Core reset under traffic with link_up held high
+// ----------------------------------------------------------------------------
+void test_core_reset(Harness& h) {
+  std::vector<int> roles = {kEndpoint, kLocal, kGlobal, kLocal};
+  config_switch(h, roles);
+  set_neighbor_delays(h);
+  h.start();
+  int P = h.P;
+  TrafficOpts o;
+  o.packets_per_port = 1000000;
+  o.queue_depth = 4;
+  TrafficGen gen(h, o);
+  bool running = true;
+  h.hooks.push_back([&] {
+    if (running) gen.tick();
+  });
+  h.run(1000);
+  running = false;
+
+  // the link layer keeps link_up high for a while after link_reset rises
+  const int hold = 300;
+  for (int p = 0; p < P; ++p) h.link[p].react = hold;
+  h.reset(6);
+
+  // first cycle after reset: an AXI read is taken, a flit is ignored
+  h.axi.delay = 0.0;
+  auto op = h.axi.read(reg::kId);
+  TxPacket pk = eject_packet(h, 1 % P, 0, 0, 0);
+  h.tx[0].raw = pk.flits[0];
+  h.step();
+  if (!op->addr_ok) error("AXI read not taken in the first cycle after reset");
+  h.run_until([&] { return op->done; }, 100, "the first read after reset");
+  if (op->resp != reg::kOkay || op->rdata != reg::kIdValue)
+    error("first read after reset: resp %d data 0x%08x", op->resp, op->rdata);
+  h.axi.delay = 0.25;
+
+  // ports stay down while link_up has not been seen low
+  h.run(100);
+  for (int p = 0; p < P; ++p) {
+    if (!h.link[p].up || h.link[p].core_up) error("port %d: link state after reset", p);
+    uint32_t st = h.read_ok(reg::port_reg(p, reg::kPortStatus));
+    if ((st & 3) != 2) error("port %d: PORT_STATUS 0x%x while link_up is held high", p, st);
+  }
+  h.run_until([&] {
+    for (int p = 0; p < P; ++p)
+      if (h.link[p].up) return false;
+    return true;
+  }, 2 * hold, "link_up low");
+  for (int p = 0; p < P; ++p) h.link[p].react = 2;
+
+  // tables are undefined after reset
+  config_switch(h, roles);
+  h.program_switch();
+  h.program_bank(1);
+  h.swap_bank(1);
+  h.wait_links_up();
+  for (int p = 0; p < P; ++p)
+    if (h.read_ok(reg::port_reg(p, reg::kCntFlitsIn)) != 0)
+      error("port %d counts input flits before any was sent", p);
+
+  TrafficOpts o2;
+  o2.packets_per_port = P <= 4 ? 200 : 60;
+  random_traffic(h, o2);
+  h.finish();
+}
+
+}  // namespace tb

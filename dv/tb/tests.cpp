@@ -1,0 +1,85 @@
+// ============================================================================
+// tests.cpp : test table
+// ============================================================================
+#include "tests.h"
+
+#include <cstdio>
+#include <cstring>
+
+namespace tb {
+
+class Harness;
+void test_smoke(Harness& h);
+void test_directed(Harness& h);
+void test_random(Harness& h);
+void test_regs(Harness& h);
+void test_credit_race(Harness& h);
+void test_credit_shared(Harness& h);
+void test_credit_cross(Harness& h);
+void test_credit_pool(Harness& h);
+void test_age_tie(Harness& h);
+void test_bank_swap(Harness& h);
+void test_stall(Harness& h);
+void test_length(Harness& h);
+void test_bad_head(Harness& h);
+void test_pool_ovf(Harness& h);
+void test_credit_ovf(Harness& h);
+void test_timeout(Harness& h);
+void test_flow(Harness& h);
+void test_in_down(Harness& h);
+void test_out_down(Harness& h);
+void test_out_down_stall(Harness& h);
+void test_core_reset(Harness& h);
+void test_perf_latency(Harness& h);
+void test_perf_uniform(Harness& h);
+void test_perf_hotspot(Harness& h);
+
+namespace {
+
+struct Entry {
+  const char* name;
+  TestFn fn;
+};
+
+const Entry kTests[] = {
+    {"smoke", test_smoke},
+    {"directed", test_directed},
+    {"random", test_random},
+    {"regs", test_regs},
+    {"credit-race", test_credit_race},
+    {"credit-shared", test_credit_shared},
+    {"credit-cross", test_credit_cross},
+    {"credit-pool", test_credit_pool},
+    {"age-tie", test_age_tie},
+    {"bank-swap", test_bank_swap},
+    {"stall", test_stall},
+    {"length", test_length},
+    {"bad-head", test_bad_head},
+    {"pool-ovf", test_pool_ovf},
+    {"credit-ovf", test_credit_ovf},
+    {"timeout", test_timeout},
+    {"flow", test_flow},
+    {"in-down", test_in_down},
+    {"out-down", test_out_down},
+    {"out-down-stall", test_out_down_stall},
+    {"core-reset", test_core_reset},
+    {"perf-latency", test_perf_latency},
+    {"perf-uniform", test_perf_uniform},
+    {"perf-hotspot", test_perf_hotspot},
+};
+
+}  // namespace
+
+TestFn find_test(const char* name) {
+  for (const Entry& e : kTests)
+    if (!strcmp(e.name, name)) return e.fn;
+  return nullptr;
+}
+
+void list_tests() {
+  fprintf(stdout, "tests:");
+  for (const Entry& e : kTests) fprintf(stdout, " %s", e.name);
+  fprintf(stdout, "\n");
+}
+
+}  // namespace tb

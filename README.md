@@ -1,0 +1,131 @@
+# miri-rtr
+
+miri-rtr is a 64-port dragonfly router core in synthesizable SystemVerilog. It
+takes 256-bit flits from the link layer of every port, stores them in a
+512-flit shared input buffer per port, reserves downstream credits for each
+packet before it enters the fabric, and switches it through an 8 x 8 array of
+tiles to its output. Every port carries eight virtual channels (two classes by
+four levels) and can be an endpoint, local or global port. The core runs on
+one 425 MHz clock and is configured over a 32-bit AXI4-Lite port.
+
+## Block diagram
+
+```
+             in_* (per port)                                   out_* (per port)
+                  |                                                  ^
+             +----v----+     +-----------------------+          +----+----+
+ link_up --->|  mr_rx  |---->| mr_route > mr_adapt > |          |  mr_tx  |<--- in_cr_*
+ link_reset<-|         |     | mr_vcsel              |          |         |---> out_cr_*
+             +----+----+     +-----------+-----------+          +----^----+
+                  | flits                | route                     | whole packets
+             +----v----------------------v----+                 +----+----+
+             |            mr_ibuf             |                 |  mr_col |
+             | 512-flit RAM, window, dispatch |                 | credit  |
+             +----+-------------------^-------+                 | alloc,  |
+                  | requests, flits   | grants                  | column  |
+             +----v-------------------+-------+  lanes, flits   | buffers |
+             |   row bus to the tiles of its  |---------------->| output  |
+             |   row: mr_tile (8 x 8 array)   |<----------------| arbiter |
+             +--------------------------------+      grants     +---------+
+
+             mr_csr: AXI4-Lite, registers, two-bank tables, counters, error log
+```
+
+## Features
+
+The following is built and tested in this release.
+
+- Full radix-64 core (TILE_DIM 8) with reduced builds of 2 x 2 and 4 x 4 tiles.
+- Flit intake with per-VC packet tracking, head checks, length enforcement in
+  both directions, pool overflow detection, mid-packet timeout and link-down
+  truncation.
+- Link credit protocol with a per-VC reserve and a shared pool, pool tags on
+  every flit, advertisement at link-up and link_reset handling after a core
+  reset.
+- 512-flit shared input buffer per port in a 1R1W RAM, with linked lists, a
+  four-packet request window per VC, cut-through dispatch and drop handling.
+- Request slots of two requests, age-ordered lanes, row buffers and an 8 x 8
+  subswitch with age arbiters in every tile.
+- Per-output credit allocator with blackout, two-request grants, a cap on
+  granted and unsent flits, drop grants and an epoch across link drops.
+- Deterministic minimal routing from two-bank group, switch and endpoint
+  tables, port mask and port roles, VC level assignment with a rank check.
+- AXI4-Lite register block with table programming, bank swap, per-port
+  counters, an error log and an interrupt.
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| doc/interface.rst | Ports, formats, credit protocol, routing rules, errors, registers |
+| doc/architecture.rst | Units, unit contracts, request and grant path, latency, storage |
+| doc/design_review.rst | Review findings and the tests that cover them |
+| doc/model_results.rst | Murphi models of the credit protocol and the allocation pipeline |
+| sw/include/mr_regs.h | Register header for software |
+
+## Build and test
+
+The EDA tools (Verilator, slang, Yosys, Verible, Icarus Verilog) must be on
+PATH. The test command is
+
+```
+make ci
+```
+
+which runs `make lint`, `make test` and `make elab` and ends with a line
+`N passed, N failed`. The test list is dv/tests.txt and the failing tests that
+are kept in it are listed, with reasons, in dv/known_failures.txt. The list
+holds the unit testbenches of mr_rx (with the route pipeline), mr_ibuf,
+mr_tile, mr_col (with mr_tx) and mr_csr, the reference model self-test, the
+top-level tests at TILE_DIM 2 and the mutant check. `.ci/run` installs what is missing and runs the same
+command. `make model` runs the Murphi models with rumur and is not part of CI.
+
+## Measured results
+
+No requirement figure has been measured yet. The three performance tests
+exist in the testbench (perf-latency, perf-uniform and perf-hotspot), but they
+need the full-size model, which is not built yet (see the known issues). The
+figures measured on the units so far are listed below, each with the test that
+printed it.
+
+| Figure | Requirement | Measured | Test |
+|---|---|---|---|
+| mr_ibuf route result to request | 2 cycles (budget) | 2 cycles | unit-ibuf |
+| mr_ibuf grant to first flit | 2 cycles (budget) | 2 cycles | unit-ibuf |
+| mr_ibuf row bus rate, two VCs backlogged, 1 to 9 flits | 0.95 flit per cycle | 1.00 | unit-ibuf |
+| mr_col lane to grant | 2 cycles (budget) | 2 cycles | unit-col |
+| mr_col column buffer to mr_tx | 2 cycles (budget) | 2 cycles | unit-col |
+| mr_tx output register | 1 cycle (budget) | 1 cycle | unit-col |
+| mr_tile request to lane | 2 cycles (budget) | 2 cycles | unit-tile |
+| mr_tile row buffer to column channel, lone head | 2 cycles (budget) | 2 cycles | unit-tile |
+
+The zero-load budget of doc/architecture.rst sums to 18 cycles against the
+requirement of 24.
+
+## Known issues
+
+Every item below is open. Failing tests named here are kept in the test list
+and in dv/known_failures.txt.
+
+| Item | Reason |
+|---|---|
+| Adaptive routing is not built | mr_adapt chooses the first usable minimal port. Valiant selection, costing, bias and hysteresis, progressive re-routing and denial (review R5, R11 and S2) are later work. |
+| Congestion broadcast is not built | mr_cong, the output metric, the congestion field (sent as 0) and count-0 credit messages (review R4 and R12) are later work. CNT_NONMIN and CNT_REVISED stay at 0. |
+| Requirement figures not measured | Zero-load latency, uniform throughput and the hot-spot wait need the full-size model. A full-size Verilator build of mr_top with the checkers needs more than the machine's 24 GB. Hierarchical verilation of the tile logic fits in 3.3 GB, but the tile checker reaches into those blocks, which hierarchical mode does not allow. |
+| Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
+| No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf next-pointer chase (512 to 1 mux in a one-cycle loop), the mr_col charge path into the mr_tx counters, and the mr_tile lone-start path. |
+| One-flit packets run below link rate | A single flow of one-flit packets gets about half the link, because a lane is granted at most every four cycles (three cycles of blackout). The input window turns over at about 0.8 packets per cycle. Two-flit packets reach full rate. |
+| COL_BUF_FLITS is not sized by measurement | The column buffers hold 12 flits. The uniform throughput test must confirm this. |
+| Credit-return hang at the top level | top2-credit-cross and top2-credit-pool fail: with R = 2 and S = 0 at a neighbor, a packet never leaves after a reserve credit of another VC comes back. This is a hang and must be fixed before a release. |
+| Single flow below link rate | top2-flow fails: one input to one output VC reaches 0.25, 0.50, 0.75, 0.995 and 0.64 of link rate for 1, 2, 3, 4 and 9 flits against 0.9 for two flits and more. |
+| Output link down loses packets from the log | top2-out-down fails: with three drops of one output, three packets are neither delivered nor logged. top2-out-down-stall fails because out_valid falls while out_ready is low when the link goes down, which the interface specification does not allow. |
+| Credit message after link down | top2-in-down-s2 fails: a credit message leaves one cycle after the port is seen down. |
+| Other top-level failures | top2-directed, top2-random, top2-regs, top2-length, top2-bad-head, top2-pool-ovf and top2-timeout failed on input counters that left out dropped flits. The intake now counts every flit taken from the link, and these tests stay listed until a full run shows them passing. |
+| Seven mutants survive | M04, M07, M12, M20, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. |
+| Missing tests | An ordered pair with saturated ages (review R2), a hot spot with a late-starting input (review S3), and the top-level tests at TILE_DIM 4 and 8 are not in the test list. |
+
+## Layout
+
+The stock OpenROAD flow (make pnr) is not set up yet. It will run at the
+reduced array of TILE_DIM 2, because the full core is far above the flow's
+size for one block.
