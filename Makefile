@@ -29,7 +29,7 @@ ARGS       ?=
 
 rtl_list = $(if $(filter 8,$(1)),rtl/mr_rtl.f,rtl/mr_td$(1).f)
 
-.PHONY: lint elab test model ci clean
+.PHONY: lint elab test model ci clean perf-latency perf-uniform perf-hotspot
 
 # ----------------------------------------------------------------------------
 # Checks
@@ -112,3 +112,10 @@ ci:
 
 clean:
 	rm -rf build
+
+# ----------------------------------------------------------------------------
+# Requirement figures at full size, outside CI
+# ----------------------------------------------------------------------------
+
+perf-latency perf-uniform perf-hotspot:
+	@bash dv/tb/run.sh 8 $@ 1

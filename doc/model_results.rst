@@ -318,7 +318,9 @@ in section 5 where its alternative was run.
      - Evidence
    * - The column registers the lanes, so a grant of cycle t reaches the
        allocator's view in t+4 and the lane is ignored for exactly three
-       cycles (t+1 to t+3).
+       cycles (t+1 to t+3). In mr_col the first allocator stage, which
+       registers the oldest lane of each VC, takes the place of that lane
+       register, and its blackout is the same three cycles.
      - 5.1
    * - Denials and drop grants start the same blackout as grants, because they
        also clear a slot entry.
