@@ -89,7 +89,7 @@ ci:
 	  case $$check in \
 	    lint) scripts/lint.sh $(LINT_TOPS) ;; \
 	    test) scripts/run_tests.sh $(TEST_LIST) $(KNOWN_LIST) ;; \
-	    elab) scripts/elab.sh $(TOP) $(ELAB_DIMS) ;; \
+	    elab) $(MAKE) elab ;; \
 	  esac 2>&1 | tee build/ci/$$check.log; \
 	  rc=$${PIPESTATUS[0]}; \
 	  summary=$$(tail -n 1 build/ci/$$check.log); \
