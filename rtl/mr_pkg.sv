@@ -11,64 +11,64 @@ package mr_pkg;
   // --------------------------------------------------------------------------
   // Array size
   // --------------------------------------------------------------------------
-  localparam int TILE_DIM      = `MR_TILE_DIM;
-  localparam int NUM_PORTS     = TILE_DIM * TILE_DIM;
-  localparam int TILE_BITS     = (TILE_DIM > 1) ? $clog2(TILE_DIM) : 1;
+  localparam int TILE_DIM = `MR_TILE_DIM;
+  localparam int NUM_PORTS = TILE_DIM * TILE_DIM;
+  localparam int TILE_BITS = (TILE_DIM > 1) ? $clog2(TILE_DIM) : 1;
   localparam int PORT_IDX_BITS = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   // Port numbers in heads, tables and registers are always six bits wide.
   // On a reduced array a port number at or above NUM_PORTS does not exist.
-  localparam int PORT_BITS     = 6;
+  localparam int PORT_BITS = 6;
 
   // --------------------------------------------------------------------------
   // Flits, packets and VCs
   // --------------------------------------------------------------------------
-  localparam int FLIT_WIDTH    = 256;
-  localparam int NUM_VCS       = 8;
-  localparam int VC_BITS       = 3;
-  localparam int LEVEL_BITS    = 2;
-  localparam int NUM_CLASSES   = 2;
+  localparam int FLIT_WIDTH = 256;
+  localparam int NUM_VCS = 8;
+  localparam int VC_BITS = 3;
+  localparam int LEVEL_BITS = 2;
+  localparam int NUM_CLASSES = 2;
   localparam int MAX_PKT_FLITS = 9;
-  localparam int LEN_BITS      = 4;
-  localparam int FLITS_BITS    = 5;
+  localparam int LEN_BITS = 4;
+  localparam int FLITS_BITS = 5;
 
-  localparam logic CLASS_REQUEST  = 1'b0;
+  localparam logic CLASS_REQUEST = 1'b0;
   localparam logic CLASS_RESPONSE = 1'b1;
 
   localparam logic POOL_RESERVE = 1'b0;
-  localparam logic POOL_SHARED  = 1'b1;
+  localparam logic POOL_SHARED = 1'b1;
 
   // --------------------------------------------------------------------------
   // Buffers
   // --------------------------------------------------------------------------
-  localparam int IBUF_FLITS    = 512;
-  localparam int SLOT_BITS     = 9;
-  localparam int CREDIT_BITS   = 10;
+  localparam int IBUF_FLITS = 512;
+  localparam int SLOT_BITS = 9;
+  localparam int CREDIT_BITS = 10;
   localparam int ROW_BUF_FLITS = 9;
   localparam int COL_BUF_FLITS = 12;
-  localparam int ROOM_BITS     = 5;
-  localparam int WINDOW_K      = 4;
-  localparam int WIN_BITS      = 2;
-  localparam int TAG_BITS      = VC_BITS + WIN_BITS;
-  localparam int AGE_BITS      = 10;
+  localparam int ROOM_BITS = 5;
+  localparam int WINDOW_K = 4;
+  localparam int WIN_BITS = 2;
+  localparam int TAG_BITS = VC_BITS + WIN_BITS;
+  localparam int AGE_BITS = 10;
   localparam logic [AGE_BITS-1:0] AGE_MAX = '1;
 
   // --------------------------------------------------------------------------
   // Link credit messages
   // --------------------------------------------------------------------------
   localparam int CR_COUNT_BITS = 4;
-  localparam int CONG_BITS     = 4;
+  localparam int CONG_BITS = 4;
 
   // --------------------------------------------------------------------------
   // Addressing
   // --------------------------------------------------------------------------
-  localparam int GROUP_BITS    = 9;
-  localparam int SWITCH_BITS   = 5;
+  localparam int GROUP_BITS = 9;
+  localparam int SWITCH_BITS = 5;
   localparam int ENDPOINT_BITS = 6;
   localparam int GROUP_ENTRIES = 512;
-  localparam int SWITCH_ENTRIES   = 32;
+  localparam int SWITCH_ENTRIES = 32;
   localparam int ENDPOINT_ENTRIES = 64;
-  localparam int GCOUNT_BITS   = 10;
+  localparam int GCOUNT_BITS = 10;
 
   // --------------------------------------------------------------------------
   // Port roles
@@ -141,51 +141,51 @@ package mr_pkg;
   // Request, input to tile on the row request bus
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic [PORT_BITS-1:0]  out_port;
-    logic [VC_BITS-1:0]    out_vc;
-    logic [LEN_BITS-1:0]   length;
-    logic [TAG_BITS-1:0]   tag;
-    logic                  has_alt;
+    logic [PORT_BITS-1:0] out_port;
+    logic [VC_BITS-1:0]   out_vc;
+    logic [LEN_BITS-1:0]  length;
+    logic [TAG_BITS-1:0]  tag;
+    logic                 has_alt;
   } mr_req_t;
 
   // --------------------------------------------------------------------------
   // Grant, tile to input
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic                  two;
-    logic [TAG_BITS-1:0]   tag0;
-    logic [TAG_BITS-1:0]   tag1;
-    logic                  pool;
-    logic                  epoch;
-    logic                  drop;
-    logic                  deny;
+    logic                two;
+    logic [TAG_BITS-1:0] tag0;
+    logic [TAG_BITS-1:0] tag1;
+    logic                pool;
+    logic                epoch;
+    logic                drop;
+    logic                deny;
   } mr_gnt_t;
 
   // --------------------------------------------------------------------------
   // Column request lane, tile to column allocator, one per VC
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic                  valid;
-    logic [AGE_BITS-1:0]   age;
-    logic [TILE_BITS-1:0]  in_local;
-    logic [LEN_BITS-1:0]   length0;
-    logic                  two_avail;
-    logic [LEN_BITS-1:0]   length1;
-    logic                  contended;
-    logic                  has_alt;
+    logic                 valid;
+    logic [AGE_BITS-1:0]  age;
+    logic [TILE_BITS-1:0] in_local;
+    logic [LEN_BITS-1:0]  length0;
+    logic                 two_avail;
+    logic [LEN_BITS-1:0]  length1;
+    logic                 contended;
+    logic                 has_alt;
   } mr_lane_t;
 
   // --------------------------------------------------------------------------
   // Column grant, column allocator to tile
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic [VC_BITS-1:0]    vc;
-    logic [TILE_BITS-1:0]  in_local;
-    logic                  two;
-    logic                  pool;
-    logic                  epoch;
-    logic                  drop;
-    logic                  deny;
+    logic [VC_BITS-1:0]   vc;
+    logic [TILE_BITS-1:0] in_local;
+    logic                 two;
+    logic                 pool;
+    logic                 epoch;
+    logic                 drop;
+    logic                 deny;
   } mr_cgnt_t;
 
   // --------------------------------------------------------------------------
@@ -225,9 +225,9 @@ package mr_pkg;
   } mr_ev_code_e;
 
   typedef struct packed {
-    logic                  valid;
-    mr_ev_code_e           code;
-    logic [VC_BITS-1:0]    vc;
+    logic               valid;
+    mr_ev_code_e        code;
+    logic [VC_BITS-1:0] vc;
   } mr_ev_t;
 
   // --------------------------------------------------------------------------

@@ -5,35 +5,35 @@
 interface mr_credit_if;
   import mr_pkg::*;
 
-  logic [CREDIT_BITS-1:0] cnt_res [NUM_VCS];
+  logic [CREDIT_BITS-1:0] cnt_res      [NUM_VCS];
   logic [CREDIT_BITS-1:0] cnt_shared;
   logic                   port_up;
 
   logic                   charge_valid;
-  logic [VC_BITS-1:0]     charge_vc;
+  logic [    VC_BITS-1:0] charge_vc;
   logic                   charge_pool;
-  logic [FLITS_BITS-1:0]  charge_flits;
+  logic [ FLITS_BITS-1:0] charge_flits;
   logic                   epoch;
 
   modport tx(
-    output cnt_res,
-    output cnt_shared,
-    output port_up,
-    input  charge_valid,
-    input  charge_vc,
-    input  charge_pool,
-    input  charge_flits,
-    input  epoch
+      output cnt_res,
+      output cnt_shared,
+      output port_up,
+      input charge_valid,
+      input charge_vc,
+      input charge_pool,
+      input charge_flits,
+      input epoch
   );
 
   modport col(
-    input  cnt_res,
-    input  cnt_shared,
-    input  port_up,
-    output charge_valid,
-    output charge_vc,
-    output charge_pool,
-    output charge_flits,
-    output epoch
+      input cnt_res,
+      input cnt_shared,
+      input port_up,
+      output charge_valid,
+      output charge_vc,
+      output charge_pool,
+      output charge_flits,
+      output epoch
   );
 endinterface

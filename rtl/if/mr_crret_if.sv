@@ -6,27 +6,13 @@ interface mr_crret_if;
   import mr_pkg::*;
 
   logic                     valid;
-  logic [VC_BITS-1:0]       vc;
+  logic [      VC_BITS-1:0] vc;
   logic                     pool;
   logic [CR_COUNT_BITS-1:0] count;
   logic                     ready;
   logic                     port_up;
 
-  modport rx(
-    output valid,
-    output vc,
-    output pool,
-    output count,
-    input  ready,
-    output port_up
-  );
+  modport rx(output valid, output vc, output pool, output count, input ready, output port_up);
 
-  modport tx(
-    input  valid,
-    input  vc,
-    input  pool,
-    input  count,
-    output ready,
-    input  port_up
-  );
+  modport tx(input valid, input vc, input pool, input count, output ready, input port_up);
 endinterface

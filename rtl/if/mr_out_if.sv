@@ -9,15 +9,7 @@ interface mr_out_if;
   mr_fab_flit_t flit;
   logic         ready;
 
-  modport col(
-    output valid,
-    output flit,
-    input  ready
-  );
+  modport col(output valid, output flit, input ready);
 
-  modport tx(
-    input  valid,
-    input  flit,
-    output ready
-  );
+  modport tx(input valid, input flit, output ready);
 endinterface

@@ -5,19 +5,11 @@
 interface mr_rtreq_if;
   import mr_pkg::*;
 
-  logic               valid;
-  mr_head_t           head;
-  logic [VC_BITS-1:0] in_vc;
+  logic                   valid;
+  mr_head_t               head;
+  logic     [VC_BITS-1:0] in_vc;
 
-  modport rx(
-    output valid,
-    output head,
-    output in_vc
-  );
+  modport rx(output valid, output head, output in_vc);
 
-  modport route(
-    input  valid,
-    input  head,
-    input  in_vc
-  );
+  modport route(input valid, input head, input in_vc);
 endinterface

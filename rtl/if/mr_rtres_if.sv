@@ -8,13 +8,7 @@ interface mr_rtres_if;
   logic      valid;
   mr_route_t route;
 
-  modport vcsel(
-    output valid,
-    output route
-  );
+  modport vcsel(output valid, output route);
 
-  modport ibuf(
-    input  valid,
-    input  route
-  );
+  modport ibuf(input valid, input route);
 endinterface
