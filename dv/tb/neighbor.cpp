@@ -225,6 +225,18 @@ void Receiver::core_reset() {
   stalled_ = false;
 }
 
+// The link carries one message per cycle, so a message whose cycle is taken
+// by an earlier scripted one moves to the next free cycle.
+uint64_t Receiver::schedule(CrMsg m) {
+  auto it = script.begin();
+  while (it != script.end() && it->cycle <= m.cycle) {
+    if (it->cycle == m.cycle) ++m.cycle;
+    ++it;
+  }
+  script.insert(it, m);
+  return m.cycle;
+}
+
 void Receiver::give_back(int n, uint64_t at) {
   while (n > 0 && !held_.empty()) {
     auto [vc, pool] = held_.front();
@@ -234,7 +246,7 @@ void Receiver::give_back(int n, uint64_t at) {
       ++count;
       --n;
     }
-    script.push_back({at++, vc, pool, count, true});
+    at = schedule({at, vc, pool, count, true}) + 1;
   }
 }
 
@@ -252,7 +264,12 @@ void Receiver::drive(PortDrive& d, bool core_up) {
   d.cr_cong = uint8_t(rng_->range(0, 15));
 
   // scripted messages go out at their cycle whatever the link state
-  while (!script.empty() && script.front().cycle < g_cycle) script.pop_front();
+  while (!script.empty() && script.front().cycle < g_cycle) {
+    const CrMsg& m = script.front();
+    error("out %d: scripted credit message of cycle %llu (vc %d pool %d count %d) not sent",
+          port_, (unsigned long long)m.cycle, m.vc, m.pool, m.count);
+    script.pop_front();
+  }
   if (!script.empty() && script.front().cycle == g_cycle) {
     const CrMsg& m = script.front();
     d.cr_valid = true;

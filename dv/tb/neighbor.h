@@ -129,6 +129,8 @@ class Receiver {
   bool manual = false;
 
   void give_back(int n, uint64_t at);
+  // inserts in cycle order and returns the cycle the message goes out
+  uint64_t schedule(CrMsg m);
   // credits the core drops beyond its counter limit
   void forfeit(int vc, int pool, int n) {
     if (pool)
