@@ -120,7 +120,6 @@ and in dv/known_failures.txt.
 | No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf next-pointer chase (512 to 1 mux in a one-cycle loop), the mr_col charge path into the mr_tx counters, and the mr_tile lone-start path. |
 | One-flit packets run below link rate | A single flow of one-flit packets gets about half the link, because a lane is granted at most every four cycles (three cycles of blackout). The input window turns over at about 0.8 packets per cycle. Two-flit packets reach full rate. |
 | COL_BUF_FLITS is not sized by measurement | The column buffers hold 12 flits. The uniform throughput test must confirm this. |
-| Credit-return hang at the top level | top2-credit-cross and top2-credit-pool fail: with R = 2 and S = 0 at a neighbor, a packet never leaves after a reserve credit of another VC comes back. This is a hang and must be fixed before a release. |
 | Single flow below link rate | top2-flow fails: one input to one output VC reaches 0.25, 0.50, 0.75, 0.995 and 0.64 of link rate for 1, 2, 3, 4 and 9 flits against 0.9 for two flits and more. |
 | Output link down loses packets from the log | top2-out-down fails: with three drops of one output, three packets are neither delivered nor logged. top2-out-down-stall fails because out_valid falls while out_ready is low when the link goes down, which the interface specification does not allow. |
 | Seven mutants survive | M04, M07, M12, M20, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. |
