@@ -164,6 +164,13 @@ head that mr_col hands to mr_tx carries the epoch of its grant. mr_tx discards
 a packet whose head epoch differs from the current epoch, releases nothing for
 it and keeps ready high while it does so.
 
+mr_tx decides whether a link transfer was sent one cycle after it, when
+port_up shows whether link_up was still high. It raises one EPOCH_DISCARD for
+every packet that it takes and does not send whole, when the packet's tail is
+dropped or leaves unsent. While it logs a tail that left unsent, it holds
+ready low for that cycle to a packet that it is dropping, so that two events
+never meet.
+
 mr_out_if carries whole packets from the output arbiter. A flit moves when
 valid and ready are both high. mr_tx may drive ready combinationally from its
 output register and the link's out_ready.

@@ -83,8 +83,8 @@ yet says so, and the gap is also in the known-issues list of the README.
      - Drop grants only while the port is down. An epoch bit per output.
        No grants after link-up until old packets have passed. No release for
        old packets.
-     - make model. unit-col (one and two link drops). top2-out-down,
-       which fails (known issue).
+     - make model. unit-col (one and two link drops, drops with a flit
+       held). top2-out-down, top2-out-down-stall.
    * - R9
      - A head says 3 flits and 9 arrive, overrunning the reserved room. A head
        says 9 and 5 arrive, leaking 4 credits per packet.
@@ -155,8 +155,7 @@ cases. They are entered here as they were settled in the design.
      - The epoch flips only while packets of the current epoch are in
        flight. After link-up nothing is granted until every old packet has
        passed, so a second drop finds only old packets and keeps the epoch.
-     - make model. unit-col (two link drops). top2-out-down, which fails
-       (known issue).
+     - make model. unit-col (two link drops). top2-out-down.
    * - S2
      - An ordered packet without an alternate is the only request that a
        tile presents for a starved output, so younger packets of other

@@ -186,6 +186,15 @@ error (section 6), packets already granted to the output are discarded, and
 packets that later want the output are dropped at their input until the port
 is up again.
 
+A flit is sent on the output link only when it is taken in a cycle in which
+the port is up. When the port goes down, a flit that is on out_valid stays
+there unchanged until out_ready takes it, as section 2 requires, and no new
+flit is offered until the port is up again. Because link_up is sampled through
+a register, one new flit can still be offered in the cycle after link_up
+falls. The link layer must take and drop every flit offered while the port is
+down before it raises link_up again. The core counts such a flit as not sent,
+and the rest of its packet is discarded.
+
 5 Routing
 =========
 
@@ -316,10 +325,12 @@ open                            that the core adds. Code TRUNC_DOWN.
 Mid-packet timeout (RX_TIMEOUT  As for link down. Later flits of that packet
 cycles with no flit of an open  are strays. Code TRUNC_TIMEOUT.
 packet)
-Output link down                Granted packets for the output are
-                                discarded (code EPOCH_DISCARD) and release
-                                no credits. Packets for the output are
-                                dropped at their input while the port is
+Output link down                Every packet granted to the output whose
+                                tail has not been sent is discarded, or the
+                                rest of it when it has started, and releases
+                                no credits. Each such packet adds one entry
+                                of code EPOCH_DISCARD. Packets for the output
+                                are dropped at their input while the port is
                                 down (code DROP_DOWN). After the port comes
                                 up, new packets wait until every discarded
                                 packet has drained.

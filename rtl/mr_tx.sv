@@ -44,6 +44,7 @@ module mr_tx
   // Output stage
   // --------------------------------------------------------------------------
   logic                  out_valid_q;
+  logic                  held_down_q;
   logic                  out_free;
   logic                  take;
   logic                  stale_head;
@@ -60,11 +61,13 @@ module mr_tx
   logic                  pkt_pool;
   logic [FLITS_BITS-1:0] pkt_sent;
   logic [FLITS_BITS-1:0] pkt_short;
+  logic                  link_lost;
 
+  // A discard waits while a lost tail is logged, so one event leaves per cycle.
   assign out_free   = !out_valid_q || out_ready;
   assign stale_head = out.flit.head && (out.flit.epoch != credit.epoch);
   assign drop_flit  = !port_up || discard_q || stale_head;
-  assign out.ready  = drop_flit || out_free;
+  assign out.ready  = drop_flit ? !link_lost : out_free;
   assign take       = out.valid && out.ready;
   assign send       = take && !drop_flit;
 
@@ -77,6 +80,7 @@ module mr_tx
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
+      held_down_q <= 1'b0;
       in_packet_q <= 1'b0;
       discard_q   <= 1'b0;
       sent_q      <= '0;
@@ -84,12 +88,17 @@ module mr_tx
       vc_q        <= '0;
       pool_q      <= 1'b0;
     end else begin
-      if (!port_up) begin
-        out_valid_q <= 1'b0;
-      end else if (send) begin
+      // A flit offered when the link drops stays offered until it is taken.
+      if (send) begin
         out_valid_q <= 1'b1;
       end else if (out_free) begin
         out_valid_q <= 1'b0;
+      end
+
+      if (send) begin
+        held_down_q <= 1'b0;
+      end else if (!port_up) begin
+        held_down_q <= 1'b1;
       end
 
       if (take) begin
@@ -133,6 +142,38 @@ module mr_tx
   assign out_tail  = tail_q;
   assign out_err   = err_q;
   assign out_pool  = link_pool_q;
+
+  // --------------------------------------------------------------------------
+  // Link transfers
+  // --------------------------------------------------------------------------
+  // port_up follows link_up by one cycle, so a flit taken in cycle t counts as
+  // sent only when port_up is still high in t + 1. A flit that was offered
+  // while the port was down is never sent.
+  logic               moved_q;
+  logic               moved_ok_q;
+  logic               moved_head_q;
+  logic               moved_tail_q;
+  logic [VC_BITS-1:0] moved_vc_q;
+  logic               link_sent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      moved_q      <= 1'b0;
+      moved_ok_q   <= 1'b0;
+      moved_head_q <= 1'b0;
+      moved_tail_q <= 1'b0;
+      moved_vc_q   <= '0;
+    end else begin
+      moved_q      <= out_valid_q && out_ready;
+      moved_ok_q   <= port_up && !held_down_q;
+      moved_head_q <= head_q;
+      moved_tail_q <= tail_q;
+      moved_vc_q   <= link_vc_q;
+    end
+  end
+
+  assign link_sent = moved_q && moved_ok_q && port_up;
+  assign link_lost = moved_q && moved_tail_q && !link_sent;
 
   // --------------------------------------------------------------------------
   // Short packet refund
@@ -243,11 +284,14 @@ module mr_tx
   // --------------------------------------------------------------------------
   // Events and strobes
   // --------------------------------------------------------------------------
-  // One event leaves per cycle. An overflow that meets a discard waits in a
-  // one-entry slot, and further overflows while it waits are merged into it.
+  // Every packet that mr_tx takes and does not send whole is logged once, when
+  // its tail is dropped or leaves unsent. One event leaves per cycle. An
+  // overflow that meets a discard waits in a one-entry slot, and further
+  // overflows while it waits are merged into it.
   logic                 over_valid;
   logic   [VC_BITS-1:0] over_vc;
   logic                 discard_event;
+  logic   [VC_BITS-1:0] discard_vc;
   logic                 pend_valid_q;
   logic   [VC_BITS-1:0] pend_vc_q;
   mr_ev_t               tx_ev_q;
@@ -264,7 +308,8 @@ module mr_tx
     end
   end
 
-  assign discard_event = take && out.flit.head && drop_flit;
+  assign discard_event = link_lost || (take && out.flit.tail && drop_flit);
+  assign discard_vc    = link_lost ? moved_vc_q : pkt_vc;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -276,7 +321,7 @@ module mr_tx
     end else begin
       tx_ev_q <= '0;
       if (discard_event) begin
-        tx_ev_q <= '{valid: 1'b1, code: EV_EPOCH_DISCARD, vc: out.flit.vc};
+        tx_ev_q <= '{valid: 1'b1, code: EV_EPOCH_DISCARD, vc: discard_vc};
         if (over_valid && !pend_valid_q) begin
           pend_valid_q <= 1'b1;
           pend_vc_q    <= over_vc;
@@ -288,8 +333,8 @@ module mr_tx
         pend_valid_q <= 1'b0;
       end
 
-      flit_out_q <= out_valid_q && out_ready && port_up;
-      pkt_out_q  <= out_valid_q && out_ready && port_up && head_q;
+      flit_out_q <= link_sent;
+      pkt_out_q  <= link_sent && moved_head_q;
     end
   end
 

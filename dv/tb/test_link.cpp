@@ -98,9 +98,15 @@ void test_out_down_stall(Harness& h) {
   h.run(200);
   info("output %d down with %d packets waiting for out_ready", d, held);
   h.link[d].down_until = h.cycle + 40;
-  h.run(60);
+  h.run(20);
+
+  // the link layer takes the held flit while the link is down
   h.rx[d].ready_fn = nullptr;
+  h.run(40);
   h.wait_links_up();
+  if (h.rx[d].flits_while_down != 1)
+    error("output %d: %llu flits taken while the port was down, expected the held one", d,
+          (unsigned long long)h.rx[d].flits_while_down);
   for (int i = 0; i < P; ++i)
     if (i != d) h.send(i, eject_packet(h, i, d, 0, 2));
   h.drain();

@@ -20,6 +20,7 @@ module mr_tx_chk
     input logic                     take_head,
     input logic                     take_epoch,
     input logic                     send,
+    input logic                     link_lost,
     input logic [   FLITS_BITS-1:0] pkt_sent,
     input logic [     LEN_BITS-1:0] pkt_length,
     input logic                     out_valid,
@@ -76,21 +77,35 @@ module mr_tx_chk
   // --------------------------------------------------------------------------
   logic take;
   logic link_move;
+  logic link_live;
   logic link_packet_q;
+  logic held_down_q;
 
+  // A flit held over a link drop is taken but never sent, so framing skips it.
   assign take      = take_valid && take_ready;
   assign link_move = out_valid && out_ready;
+  assign link_live = link_move && port_up && !held_down_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_down_q <= 1'b0;
+    end else if (link_move) begin
+      held_down_q <= 1'b0;
+    end else if (out_valid && !port_up) begin
+      held_down_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !port_up) begin
       link_packet_q <= 1'b0;
-    end else if (link_move) begin
+    end else if (link_live) begin
       link_packet_q <= !out_tail;
     end
   end
 
   a_down_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !port_up |-> take_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) !port_up && !link_lost |-> take_ready)
   else $error("%m: not ready while the link is down");
 
   a_down_old :
@@ -100,12 +115,13 @@ module mr_tx_chk
   else $error("%m: current-epoch head arrived while the link was down");
 
   a_down_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !port_up |=> !out_valid)
-  else $error("%m: flit on the link while it is down");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !port_up && (!out_valid || out_ready) |=> !out_valid)
+  else $error("%m: new flit on the link while it is down");
 
   a_link_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready && port_up ##1 port_up |->
+      out_valid && !out_ready |=>
       out_valid && $stable(
       out_data
   ) && $stable(
@@ -122,7 +138,7 @@ module mr_tx_chk
   else $error("%m: link flit changed while stalled");
 
   a_link_order :
-  assert property (@(posedge clk) disable iff (!rst_n) link_move |-> (out_head == !link_packet_q))
+  assert property (@(posedge clk) disable iff (!rst_n) link_live |-> (out_head == !link_packet_q))
   else $error("%m: packets interleaved on the link");
 
   a_send_length :
@@ -171,6 +187,7 @@ bind mr_tx mr_tx_chk u_mr_tx_chk (
     .take_head   (out.flit.head),
     .take_epoch  (out.flit.epoch),
     .send        (send),
+    .link_lost   (link_lost),
     .pkt_sent    (pkt_sent),
     .pkt_length  (pkt_length),
     .out_valid   (out_valid),

@@ -107,6 +107,7 @@ module tb_col;
   bit refill_one = 1'b0;
   bit burst_now = 1'b0;
   bit single_req = 1'b0;
+  bit ready_low = 1'b0;
   int res_alloc            [NUM_VCS];
   int shared_alloc = 384;
 
@@ -134,6 +135,8 @@ module tb_col;
   int n_ovf_events = 0;
   int n_discard_ev = 0;
   int n_discard_exp = 0;
+  int n_link_lost = 0;
+  int n_held_falls = 0;
   int n_flit_strobes = 0;
   int n_pkt_strobes = 0;
   int n_link_flits = 0;
@@ -656,6 +659,13 @@ module tb_col;
     end
   endtask
 
+  // output flit held by out_ready
+  bit held_down = 1'b0;
+  bit hold_prev = 1'b0;
+  logic [FLIT_WIDTH-1:0] hold_data;
+  logic [VC_BITS+3:0] hold_side;
+  bit link_sent;
+
   task automatic neighbor_reset();
     for (int p = 0; p < NUM_POOLS; p++) begin
       fabric[p]      = 0;
@@ -816,7 +826,6 @@ module tb_col;
           pkts[id].handed = 0;
           pkts[id].t_out  = cycle;
           if (!up_now || (pkts[id].session != session)) begin
-            n_discard_exp++;
             pkts[id].discarded = 1'b1;
           end
         end
@@ -860,7 +869,31 @@ module tb_col;
       // ----------------------------------------------------------------------
       // Link
       // ----------------------------------------------------------------------
-      if (out_valid && out_ready && up_now) begin
+      if (hold_prev && (!out_valid || (out_data != hold_data)
+          || ({out_vc, out_head, out_tail, out_err, out_pool} != hold_side))) begin
+        fail("link flit withdrawn or changed while out_ready was low");
+      end
+      hold_prev = out_valid && !out_ready;
+      hold_data = out_data;
+      hold_side = {out_vc, out_head, out_tail, out_err, out_pool};
+      if (out_valid && !out_ready && up_now && !link_want) begin
+        n_held_falls++;
+      end
+
+      // The link is seen down one cycle before port_up falls, so a flit taken
+      // in the last cycle of port_up is lost, and so is a flit that was still
+      // offered while the port was down.
+      link_sent = out_valid && out_ready && up_now && link_want && !held_down;
+      if (out_valid && out_ready && !link_sent) begin
+        n_link_lost++;
+      end
+      if (out_valid && out_ready) begin
+        held_down = 1'b0;
+      end else if (out_valid && !up_now) begin
+        held_down = 1'b1;
+      end
+
+      if (link_sent) begin
         id = int'(out_data[31:0]);
         k  = int'(out_data[39:32]);
         n_link_flits++;
@@ -1125,7 +1158,7 @@ module tb_col;
       up_prev = up_now;
       up_now  = link_want;
       crret_if.port_up <= link_want;
-      out_ready        <= !chance(stall_permille);
+      out_ready        <= !ready_low && !chance(stall_permille);
       crret_if.valid   <= chance(200);
       crret_if.vc      <= VC_BITS'($urandom);
       crret_if.pool    <= 1'($urandom);
@@ -1182,7 +1215,17 @@ module tb_col;
     end
   endtask
 
+  // The link layer takes a flit held over a link drop before the link is up.
   task automatic link(input bit up);
+    int waited;
+    waited = 0;
+    while (up && !link_want && out_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 200) begin
+        fail("flit still offered while the link is down");
+      end
+    end
     link_want = up;
     repeat (2) @(posedge clk);
   endtask
@@ -1489,6 +1532,35 @@ module tb_col;
              n_second_fall - count_before, n_discard_ev);
 
     // ------------------------------------------------------------------------
+    // Link drops with a flit held by out_ready
+    // ------------------------------------------------------------------------
+    count_before = n_held_falls;
+    for (int round = 0; round < 16; round++) begin
+      defaults();
+      req_permille   = 10;
+      short_permille = 100;
+      stall_permille = 300;
+      repeat (pick(100, 300)) @(posedge clk);
+      ready_low = 1'b1;
+      repeat (pick(1, 6)) @(posedge clk);
+      link(1'b0);
+      repeat (pick(2, 20)) @(posedge clk);
+      ready_low = 1'b0;
+      link(1'b1);
+      repeat (100) @(posedge clk);
+    end
+    drain("held flit");
+    if ((n_held_falls == count_before) || (n_link_lost == 0)) begin
+      fail($sformatf(
+           "held flit: %0d drops with a flit held, %0d link flits lost",
+           n_held_falls - count_before,
+           n_link_lost
+           ));
+    end
+    $display("check held flit        : %0d drops with a flit held, %0d link flits lost",
+             n_held_falls - count_before, n_link_lost);
+
+    // ------------------------------------------------------------------------
     // Excess credit return
     // ------------------------------------------------------------------------
     defaults();
@@ -1522,6 +1594,11 @@ module tb_col;
 
     if (n_short == 0 || n_refund == 0) begin
       fail("no short packet refunded");
+    end
+    foreach (pkts[i]) begin
+      if (pkts[i].tail_handed && !pkts[i].delivered) begin
+        n_discard_exp++;
+      end
     end
     if (n_discard_ev != n_discard_exp) begin
       fail($sformatf("%0d discard events for %0d discarded packets", n_discard_ev, n_discard_exp));

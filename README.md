@@ -48,8 +48,8 @@ The following is built and tested in this release.
   subswitch with age arbiters in every tile.
 - Per-output credit allocator with blackout, two-request grants, a cap on
   granted and unsent flits, drop grants and an epoch across link drops. The
-  allocator passes its own testbench, but the top-level credit and output
-  link-down tests still fail (see the known issues).
+  allocator passes its own testbench, but the top-level credit tests still
+  fail (see the known issues).
 - Deterministic minimal routing from two-bank group, switch and endpoint
   tables, port mask and port roles, VC level assignment with a rank check.
 - AXI4-Lite register block with table programming, bank swap, per-port
@@ -122,7 +122,7 @@ and in dv/known_failures.txt.
 | COL_BUF_FLITS is not sized by measurement | The column buffers hold 12 flits. The uniform throughput test must confirm this. |
 | Credit-return hang at the top level | top2-credit-cross and top2-credit-pool fail: with R = 2 and S = 0 at a neighbor, a packet never leaves after a reserve credit of another VC comes back. This is a hang and must be fixed before a release. |
 | Single flow below link rate | top2-flow fails: one input to one output VC reaches 0.25, 0.50, 0.75, 0.995 and 0.64 of link rate for 1, 2, 3, 4 and 9 flits against 0.9 for two flits and more. |
-| Output link down loses packets from the log | top2-out-down fails: with three drops of one output, three packets are neither delivered nor logged. top2-out-down-stall fails because out_valid falls while out_ready is low when the link goes down, which the interface specification does not allow. |
+| Credit message one cycle into a link drop | A credit message that mr_rx hands to mr_tx in the cycle link_up falls leaves on out_cr one cycle later, while the port is down. top2-out-down with seeds 3, 4, 5 and 7 and top2-in-down with seed 3 fail on it. These seeds are not in the test list. |
 | Seven mutants survive | M04, M07, M12, M20, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. |
 | Missing tests | An ordered pair with saturated ages (review R2), a hot spot with a late-starting input (review S3), and the top-level tests at TILE_DIM 4 and 8 are not in the test list. |
 
