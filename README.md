@@ -123,7 +123,7 @@ and in dv/known_failures.txt.
 | Credit-return hang at the top level | top2-credit-cross and top2-credit-pool fail: with R = 2 and S = 0 at a neighbor, a packet never leaves after a reserve credit of another VC comes back. This is a hang and must be fixed before a release. |
 | Single flow below link rate | top2-flow fails: one input to one output VC reaches 0.25, 0.50, 0.75, 0.995 and 0.64 of link rate for 1, 2, 3, 4 and 9 flits against 0.9 for two flits and more. |
 | Credit message one cycle into a link drop | A credit message that mr_rx hands to mr_tx in the cycle link_up falls leaves on out_cr one cycle later, while the port is down. top2-out-down with seeds 3, 4, 5 and 7 and top2-in-down with seed 3 fail on it. These seeds are not in the test list. |
-| Seven mutants survive | M04, M07, M12, M20, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. |
+| Six mutants survive | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. |
 | Missing tests | An ordered pair with saturated ages (review R2), a hot spot with a late-starting input (review S3), and the top-level tests at TILE_DIM 4 and 8 are not in the test list. |
 
 ## Layout
