@@ -51,8 +51,8 @@ in_cr_cong       in     P x 4      Congestion field of the neighbor
 out_cr_valid     out    P          Credit message for input p
 out_cr_vc        out    P x 3      VC of the credits
 out_cr_pool      out    P          0 VC reserve, 1 shared pool
-out_cr_count     out    P x 4      Credits returned, 1 to 15
-out_cr_cong      out    P x 4      Congestion field, 0 in this release
+out_cr_count     out    P x 4      Credits returned, 0 to 15
+out_cr_cong      out    P x 4      Congestion field (section 8)
 link_up          in     P          Link layer reports the link trained
 link_reset       out    P          Asks the link layer to retrain the link
 s_axi_awvalid    in     1          AXI4-Lite write address
@@ -129,8 +129,8 @@ output. The core changes only these parts of a packet:
 - out_vc is the output VC chosen by the routing rules of section 5.
 - out_pool is the pool that the core charged the packet to (section 4.2).
 - nonminimal, inter_group and revised of the head are the routing state after
-  this switch. In this release the core routes minimally and passes them
-  unchanged.
+  this switch (section 5.5). A packet that this switch does not route
+  nonminimally or revise leaves with them unchanged.
 - out_err is set on the tail of a packet that had an error (section 6).
 - A packet that ended short leaves with fewer flits than its length gives.
 
@@ -149,7 +149,8 @@ is 0 and to the shared pool when in_pool is 1.
 The core returns one credit to the pool a flit was charged to when the flit
 leaves the input buffer, and for every flit that it drops at intake except for
 pool overflows. Credits go out on out_cr as messages of 1 to 15 credits for
-one (VC, pool). When an input's link comes up (section 4.3) the core
+one (VC, pool). A message with count 0 carries only the congestion field
+(section 8). When an input's link comes up (section 4.3) the core
 advertises the free space of every pool: R minus the flits of that VC's
 reserve still buffered, and S minus the shared flits still buffered. The sum
 of credits held by the neighbor, credits and flits in flight, flits buffered
@@ -271,6 +272,57 @@ reads back a done bit once every input uses the new bank. A table write to a
 bank that is the selected bank or that any input still uses gets SLVERR and
 changes nothing.
 
+5.5 Adaptive routing
+--------------------
+
+A packet may take a Valiant route through an intermediate group instead of
+its minimal route. The choice is made at the source switch (a head on an
+endpoint input) and may be revised once at the first local hop (a head on a
+local input at level 0 that is minimal, not ordered and not revised). At
+both places a packet is adaptive when dst_group is not G, it is not ordered
+and GROUP_COUNT is 3 or more. Every other packet follows section 5.2.
+
+An adaptive packet has up to four candidates:
+
+- the usable ports port0 and port1 of the group table entry of dst_group
+  (minimal), each with the hop count h of that entry,
+- two Valiant intermediate groups I, drawn by the input, never G, never
+  dst_group, below GROUP_COUNT and distinct, each with the port that section
+  5.2 takes from the group table entry of I and the hop count of that entry
+  plus h.
+
+The cost of a candidate is the congestion metric of its port (section 8)
+times its hop count, and a Valiant candidate adds ADAPT_BIAS. The best
+minimal candidate is the cheaper one, port0 on a tie, and likewise for the
+best Valiant candidate. Each input keeps one hysteresis bit per minimal
+port. The bit of the best minimal port is set when the minimal cost exceeds
+the Valiant cost by more than ADAPT_HYST and cleared when the Valiant cost
+exceeds the minimal cost by more than ADAPT_HYST. The packet goes Valiant
+when the bit, after this update, is set. All bits are clear after reset.
+
+A packet that goes Valiant leaves with nonminimal set and inter_group set to
+its intermediate group. At the first local hop it also leaves with revised
+set, and its output level is L1 on a local port or G0 on a global port. A
+packet that stays minimal keeps a Valiant candidate, when it has one, as its
+alternate route (section 5.6).
+
+Valiant groups are drawn by a 16-bit LFSR per input. The draws depend on
+LFSR_SEED and on the idle cycles of the input, so which legal intermediate
+group a packet gets is not specified. Masked ports and ports with role off
+never become candidates. CNT_NONMIN of the input counts every packet that
+this switch sends nonminimally (routed Valiant here, or moved to its
+alternate), and CNT_REVISED counts those that were revised here.
+
+5.6 Re-route on a starved output
+--------------------------------
+
+A request that has waited REROUTE_TIMEOUT cycles without a grant, whose
+packet has an alternate route, is denied and the packet takes its alternate
+route as if it had been chosen when the head was routed. At the first local
+hop this move is the packet's revision. Ordered packets and packets without
+an alternate are never denied and wait for their grant. A REROUTE_TIMEOUT of
+0 turns denial off.
+
 6 Errors and link events
 ========================
 
@@ -378,6 +430,22 @@ Offset   Name             Acc   Reset     Fields
                                           overflow (saturates)
 0x0044   ERRLOG_DATA      RO    0         Oldest entry (section 7.4)
 0x0048   ERRLOG_POP       WO    -         Any write removes the oldest entry
+0x0050   ADAPT_BIAS       RW    20        9:0 cost added to every Valiant
+                                          candidate
+0x0054   ADAPT_HYST       RW    8         9:0 hysteresis of the minimal
+                                          versus Valiant choice
+0x0058   LFSR_SEED        RW    1         15:0 seed, loaded into every input's
+                                          LFSR at reset and on every write
+0x005C   REROUTE_TIMEOUT  RW    40        15:0 cycles a request waits before
+                                          it is denied, 0 turns denial off
+0x0060   METRIC_WEIGHT    RW    100       2:0 unsent, 6:4 waiting, 10:8
+                                          missing, 14:12 remote (section 8)
+0x0064   CREDIT_REF       RW    200       9:0 credit reference of the metric
+0x0068   CONG_CTRL        RW    40        15:0 interval of count-0 messages
+                                          in cycles, 16 select outputs by
+                                          CONG_SEL (1) or by role global (0)
+0x0070   CONG_SEL_LO      RW    0         1 selects output n (ports 0 to 31)
+0x0074   CONG_SEL_HI      RW    0         Ports 32 to 63
 0x0080   PORT_ROLE0       RW    0         Two bits per port, ports 0 to 15
 0x0084   PORT_ROLE1       RW    0         Ports 16 to 31
 0x0088   PORT_ROLE2       RW    0         Ports 32 to 47
@@ -438,7 +506,34 @@ are 1 BAD_HEAD, 2 LEN_LONG, 3 LEN_SHORT, 4 LINK_ERR, 5 POOL_OVF, 6 TRUNC_DOWN,
 their order in the log is free, and the log takes at least one event per
 cycle. ERRLOG_DATA reads as zero when the log is empty.
 
-8 Reset
+8 Congestion
+============
+
+Every output o has an 8-bit congestion metric, computed from four terms held
+at the output:
+
+- U, the flits granted to o and not yet sent,
+- W, the flits of the requests shown to o's allocator and not granted,
+- M, CREDIT_REF minus the credits that o holds in its eight reserves and its
+  shared pool together, or 0 when they hold more,
+- F, the last congestion field received on in_cr of port o, 0 after reset
+  and while the port is down.
+
+The metric is ``min(255, (U >> wu) + (W >> ww) + (M >> wm) + ((16 F) >> wr))``
+with the four shifts of METRIC_WEIGHT. Every input sees the metric of every
+output at most four cycles after the event that changed a term.
+
+The congestion field that port p sends on out_cr_cong is the largest metric,
+divided by 16, among the selected outputs. The outputs are selected by
+CONG_SEL when CONG_CTRL bit 16 is set, otherwise they are the ports whose
+role is global. The field is 0 when no output is selected. Every credit
+message carries the field. When the field differs from the last one sent on
+an up port and the CONG_CTRL interval has passed since that port's last
+message, the port sends a message with count 0, VC 0 and pool 0, so a
+neighbor that gets no credits still sees the change. With an interval of 0
+the message goes out in the first cycle in which no credit message is due.
+
+9 Reset
 =======
 
 The core has one clock domain and one reset, so a reset always resets the
@@ -450,8 +545,8 @@ undefined contents. In the first cycle after rst_n rises the AXI4-Lite slave
 takes a request. A flit in that cycle is ignored, because every port is down
 until its link_up has been seen low and then high.
 
-9 Ordering and conflicts
-========================
+10 Ordering and conflicts
+=========================
 
 Where two requests meet on one resource the outcome is as follows.
 
@@ -479,7 +574,7 @@ Error events of several ports in one       Order in the error log is free.
 cycle
 =========================================  ==================================
 
-10 Performance
+11 Performance
 ==============
 
 The requirement figures and the make targets that measure them are listed
@@ -493,6 +588,10 @@ Uniform random accepted throughput, 1 to 9  90 %        make perf-uniform
 flit packets, 20,000 cycles after 5,000
 Hot spot 63 to 1, 9-flit packets, longest   640 cycles  make perf-hotspot
 head wait
+Minimal global port held at zero credits,   80 %        make perf-adaptive
+new packets to that group going nonminimal
+within 100 cycles
+Every port idle, packets going nonminimal   at most 2 % make perf-adaptive
 ==========================================  ==========  =====================
 
 Zero-load latency counts from the cycle a head is on in_valid to the cycle it

@@ -301,8 +301,11 @@ module mr_csr
     endcase
   endfunction
 
-  function automatic logic is_global(input logic [ADDR_BITS-1:0] addr);
-    return (addr[15:12] == PAGE_GLOBAL) && global_mapped(addr[11:0]);
+  logic adapt_wr_hit;
+  logic adapt_rd_hit;
+
+  function automatic logic is_global(input logic [ADDR_BITS-1:0] addr, input logic adapt_hit);
+    return (addr[15:12] == PAGE_GLOBAL) && (global_mapped(addr[11:0]) || adapt_hit);
   endfunction
 
   function automatic logic is_port(input logic [ADDR_BITS-1:0] addr);
@@ -381,7 +384,7 @@ module mr_csr
     wr_err         = 1'b0;
 
     // wr_err is only looked at in the write cycle
-    if (wr_valid && is_global(wr_addr)) begin
+    if (wr_valid && is_global(wr_addr, adapt_wr_hit)) begin
       case (wr_addr[11:0])
         REG_SWITCH_ID:    we_switch_id = 1'b1;
         REG_GROUP_COUNT:  we_group_count = 1'b1;
@@ -402,7 +405,7 @@ module mr_csr
         REG_PORT_ROLE3:   we_role[3] = 1'b1;
         REG_PORT_MASK_LO: we_mask[0] = 1'b1;
         REG_PORT_MASK_HI: we_mask[1] = 1'b1;
-        default:          wr_err = 1'b1;
+        default:          wr_err = !adapt_wr_hit;
       endcase
     end else if (wr_valid && is_port(wr_addr)) begin
       if (wr_reg == PREG_CREDIT) begin
@@ -488,6 +491,43 @@ module mr_csr
   end
 
   // --------------------------------------------------------------------------
+  // Adaptive routing and congestion registers
+  // --------------------------------------------------------------------------
+  logic       [            31:0] adapt_word;
+  logic       [   BIAS_BITS-1:0] adapt_bias;
+  logic       [   BIAS_BITS-1:0] adapt_hyst;
+  logic       [   LFSR_BITS-1:0] lfsr_seed;
+  logic                          lfsr_load;
+  logic       [TIMEOUT_BITS-1:0] reroute_timeout;
+  mr_weight_t                    metric_weight;
+  logic       [ CREDIT_BITS-1:0] credit_ref;
+  logic       [TIMEOUT_BITS-1:0] cong_interval;
+  logic                          cong_use_sel;
+  logic       [   NUM_PORTS-1:0] cong_sel;
+
+  mr_csr_adapt u_adapt (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wr_valid       (wr_valid && (wr_addr[15:12] == PAGE_GLOBAL)),
+      .wr_offset      (wr_addr[11:0]),
+      .wr_data        (wr_data),
+      .rd_offset      (rd_addr[11:0]),
+      .wr_hit         (adapt_wr_hit),
+      .rd_hit         (adapt_rd_hit),
+      .rd_word        (adapt_word),
+      .adapt_bias     (adapt_bias),
+      .adapt_hyst     (adapt_hyst),
+      .lfsr_seed      (lfsr_seed),
+      .lfsr_load      (lfsr_load),
+      .reroute_timeout(reroute_timeout),
+      .metric_weight  (metric_weight),
+      .credit_ref     (credit_ref),
+      .cong_interval  (cong_interval),
+      .cong_use_sel   (cong_use_sel),
+      .cong_sel       (cong_sel)
+  );
+
+  // --------------------------------------------------------------------------
   // Port roles, mask and credits
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -557,7 +597,7 @@ module mr_csr
       REG_PORT_ROLE3:    global_word = role_word[3];
       REG_PORT_MASK_LO:  global_word = mask_word[0];
       REG_PORT_MASK_HI:  global_word = mask_word[1];
-      default:           global_word = '0;
+      default:           global_word = adapt_rd_hit ? adapt_word : '0;
     endcase
   end
 
@@ -579,7 +619,7 @@ module mr_csr
       ra_port_q <= 1'b0;
       ra_reg_q  <= '0;
     end else if (rd_valid) begin
-      ra_err_q  <= !is_global(rd_addr) && !is_port(rd_addr);
+      ra_err_q  <= !is_global(rd_addr, adapt_rd_hit) && !is_port(rd_addr);
       ra_port_q <= is_port(rd_addr);
       ra_reg_q  <= rd_reg;
     end
@@ -610,21 +650,31 @@ module mr_csr
   // Port configuration
   // --------------------------------------------------------------------------
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cfg
-    assign cfg[p].my_group     = group_q;
-    assign cfg[p].my_switch    = switch_q;
-    assign cfg[p].group_count  = group_count_q;
-    assign cfg[p].roles        = roles_q;
-    assign cfg[p].port_mask    = port_mask_q;
-    assign cfg[p].reserve      = reserve_q[p];
-    assign cfg[p].shared       = shared_q[p];
-    assign cfg[p].rx_timeout   = rx_timeout_q;
-    assign cfg[p].gnt_cap      = gnt_cap_use_q;
-    assign cfg[p].tbl_wr_valid = tbl_wr_valid_q;
-    assign cfg[p].tbl_wr_sel   = mr_tbl_e'(tbl_wr_sel_q);
-    assign cfg[p].tbl_wr_bank  = tbl_wr_bank_q;
-    assign cfg[p].tbl_wr_index = tbl_wr_index_q;
-    assign cfg[p].tbl_wr_data  = tbl_wr_data_q;
-    assign cfg[p].tbl_bank     = bank_sel_q;
+    assign cfg[p].my_group        = group_q;
+    assign cfg[p].my_switch       = switch_q;
+    assign cfg[p].group_count     = group_count_q;
+    assign cfg[p].roles           = roles_q;
+    assign cfg[p].port_mask       = port_mask_q;
+    assign cfg[p].reserve         = reserve_q[p];
+    assign cfg[p].shared          = shared_q[p];
+    assign cfg[p].rx_timeout      = rx_timeout_q;
+    assign cfg[p].gnt_cap         = gnt_cap_use_q;
+    assign cfg[p].adapt_bias      = adapt_bias;
+    assign cfg[p].adapt_hyst      = adapt_hyst;
+    assign cfg[p].lfsr_seed       = lfsr_seed;
+    assign cfg[p].lfsr_load       = lfsr_load;
+    assign cfg[p].reroute_timeout = reroute_timeout;
+    assign cfg[p].metric_weight   = metric_weight;
+    assign cfg[p].credit_ref      = credit_ref;
+    assign cfg[p].cong_interval   = cong_interval;
+    assign cfg[p].cong_use_sel    = cong_use_sel;
+    assign cfg[p].cong_sel        = cong_sel;
+    assign cfg[p].tbl_wr_valid    = tbl_wr_valid_q;
+    assign cfg[p].tbl_wr_sel      = mr_tbl_e'(tbl_wr_sel_q);
+    assign cfg[p].tbl_wr_bank     = tbl_wr_bank_q;
+    assign cfg[p].tbl_wr_index    = tbl_wr_index_q;
+    assign cfg[p].tbl_wr_data     = tbl_wr_data_q;
+    assign cfg[p].tbl_bank        = bank_sel_q;
   end
 
   assign irq = irq_q;

@@ -10,4 +10,5 @@ rtl/if/mr_credit_if.sv
 rtl/if/mr_out_if.sv
 rtl/if/mr_crret_if.sv
 rtl/if/mr_cfg_if.sv
+rtl/if/mr_cong_if.sv
 rtl/mem/mr_ram_1r1w.sv

@@ -60,6 +60,24 @@ package mr_pkg;
   localparam int CONG_BITS = 4;
 
   // --------------------------------------------------------------------------
+  // Congestion metric and adaptive routing
+  // --------------------------------------------------------------------------
+  localparam int METRIC_BITS = 8;
+  localparam int COST_BITS = 11;
+  localparam int BIAS_BITS = 10;
+  localparam int SHIFT_BITS = 3;
+  localparam int LFSR_BITS = 16;
+  localparam int TIMEOUT_BITS = 16;
+
+  // Each metric term is shifted right by its weight before the sum.
+  typedef struct packed {
+    logic [SHIFT_BITS-1:0] remote;
+    logic [SHIFT_BITS-1:0] missing;
+    logic [SHIFT_BITS-1:0] waiting;
+    logic [SHIFT_BITS-1:0] unsent;
+  } mr_weight_t;
+
+  // --------------------------------------------------------------------------
   // Addressing
   // --------------------------------------------------------------------------
   localparam int GROUP_BITS = 9;

@@ -34,6 +34,7 @@ rtl/mr_csr_sum.sv
 rtl/mr_csr_evq.sv
 rtl/mr_csr_counters.sv
 rtl/mr_csr_errlog.sv
+rtl/mr_csr_adapt.sv
 rtl/mr_csr_axi.sv
 rtl/mr_csr.sv
 rtl/mr_top.sv

@@ -6,39 +6,53 @@ interface mr_cfg_if;
   import mr_pkg::*;
 
   // switch identity and port roles
-  logic    [   GROUP_BITS-1:0]      my_group;
-  logic    [  SWITCH_BITS-1:0]      my_switch;
-  logic    [  GCOUNT_BITS-1:0]      group_count;
-  logic    [    NUM_PORTS-1:0][1:0] roles;
-  logic    [    NUM_PORTS-1:0]      port_mask;
+  logic       [   GROUP_BITS-1:0]      my_group;
+  logic       [  SWITCH_BITS-1:0]      my_switch;
+  logic       [  GCOUNT_BITS-1:0]      group_count;
+  logic       [    NUM_PORTS-1:0][1:0] roles;
+  logic       [    NUM_PORTS-1:0]      port_mask;
 
   // this port
-  logic    [    SLOT_BITS-1:0]      reserve;
-  logic    [  CREDIT_BITS-1:0]      shared;
-  logic    [             15:0]      rx_timeout;
-  logic    [  CREDIT_BITS-1:0]      gnt_cap;
+  logic       [    SLOT_BITS-1:0]      reserve;
+  logic       [  CREDIT_BITS-1:0]      shared;
+  logic       [             15:0]      rx_timeout;
+  logic       [  CREDIT_BITS-1:0]      gnt_cap;
+
+  // adaptive routing
+  logic       [    BIAS_BITS-1:0]      adapt_bias;
+  logic       [    BIAS_BITS-1:0]      adapt_hyst;
+  logic       [    LFSR_BITS-1:0]      lfsr_seed;
+  logic                                lfsr_load;
+  logic       [ TIMEOUT_BITS-1:0]      reroute_timeout;
+
+  // congestion metric and field
+  mr_weight_t                          metric_weight;
+  logic       [  CREDIT_BITS-1:0]      credit_ref;
+  logic       [ TIMEOUT_BITS-1:0]      cong_interval;
+  logic                                cong_use_sel;
+  logic       [    NUM_PORTS-1:0]      cong_sel;
 
   // route table writes, same on every port
-  logic                             tbl_wr_valid;
-  mr_tbl_e                          tbl_wr_sel;
-  logic                             tbl_wr_bank;
-  logic    [   GROUP_BITS-1:0]      tbl_wr_index;
-  logic    [TBL_DATA_BITS-1:0]      tbl_wr_data;
-  logic                             tbl_bank;
-  logic                             active_bank;
+  logic                                tbl_wr_valid;
+  mr_tbl_e                             tbl_wr_sel;
+  logic                                tbl_wr_bank;
+  logic       [   GROUP_BITS-1:0]      tbl_wr_index;
+  logic       [TBL_DATA_BITS-1:0]      tbl_wr_data;
+  logic                                tbl_bank;
+  logic                                active_bank;
 
   // status and events
-  logic                             port_up;
-  mr_ev_t                           rx_ev;
-  mr_ev_t                           ibuf_ev;
-  mr_ev_t                           col_ev;
-  mr_ev_t                           tx_ev;
-  logic                             rx_flit_in;
-  logic                             rx_pkt_in;
-  logic                             tx_flit_out;
-  logic                             tx_pkt_out;
-  logic                             rt_nonmin;
-  logic                             rt_revised;
+  logic                                port_up;
+  mr_ev_t                              rx_ev;
+  mr_ev_t                              ibuf_ev;
+  mr_ev_t                              col_ev;
+  mr_ev_t                              tx_ev;
+  logic                                rx_flit_in;
+  logic                                rx_pkt_in;
+  logic                                tx_flit_out;
+  logic                                tx_pkt_out;
+  logic                                rt_nonmin;
+  logic                                rt_revised;
 
   modport csr(
       output my_group,
@@ -50,6 +64,16 @@ interface mr_cfg_if;
       output shared,
       output rx_timeout,
       output gnt_cap,
+      output adapt_bias,
+      output adapt_hyst,
+      output lfsr_seed,
+      output lfsr_load,
+      output reroute_timeout,
+      output metric_weight,
+      output credit_ref,
+      output cong_interval,
+      output cong_use_sel,
+      output cong_sel,
       output tbl_wr_valid,
       output tbl_wr_sel,
       output tbl_wr_bank,
@@ -89,6 +113,8 @@ interface mr_cfg_if;
       input group_count,
       input roles,
       input port_mask,
+      input lfsr_seed,
+      input lfsr_load,
       input tbl_wr_valid,
       input tbl_wr_sel,
       input tbl_wr_bank,
@@ -100,9 +126,22 @@ interface mr_cfg_if;
       output rt_revised
   );
 
+  modport adapt(input adapt_bias, input adapt_hyst);
+
   modport ibuf(output ibuf_ev);
+
+  modport fabric(input reroute_timeout);
 
   modport col(input gnt_cap, output col_ev);
 
-  modport tx(output tx_ev, output tx_flit_out, output tx_pkt_out);
+  modport tx(
+      input metric_weight,
+      input credit_ref,
+      input cong_interval,
+      output tx_ev,
+      output tx_flit_out,
+      output tx_pkt_out
+  );
+
+  modport cong(input roles, input cong_use_sel, input cong_sel);
 endinterface

@@ -30,6 +30,15 @@
 #define MR_REG_ERRLOG_STATUS            0x0040u
 #define MR_REG_ERRLOG_DATA              0x0044u
 #define MR_REG_ERRLOG_POP               0x0048u
+#define MR_REG_ADAPT_BIAS               0x0050u
+#define MR_REG_ADAPT_HYST               0x0054u
+#define MR_REG_LFSR_SEED                0x0058u
+#define MR_REG_REROUTE_TIMEOUT          0x005Cu
+#define MR_REG_METRIC_WEIGHT            0x0060u
+#define MR_REG_CREDIT_REF               0x0064u
+#define MR_REG_CONG_CTRL                0x0068u
+#define MR_REG_CONG_SEL_LO              0x0070u
+#define MR_REG_CONG_SEL_HI              0x0074u
 #define MR_REG_PORT_ROLE0               0x0080u
 #define MR_REG_PORT_ROLE1               0x0084u
 #define MR_REG_PORT_ROLE2               0x0088u
@@ -70,6 +79,14 @@
 #define MR_RST_IRQ_ENABLE               0x00000000u
 #define MR_RST_ERRLOG_STATUS            0x00000000u
 #define MR_RST_ERRLOG_DATA              0x00000000u
+#define MR_RST_ADAPT_BIAS               0x00000020u
+#define MR_RST_ADAPT_HYST               0x00000008u
+#define MR_RST_LFSR_SEED                0x00000001u
+#define MR_RST_REROUTE_TIMEOUT          0x00000040u
+#define MR_RST_METRIC_WEIGHT            0x00000100u
+#define MR_RST_CREDIT_REF               0x00000200u
+#define MR_RST_CONG_CTRL                0x00000040u
+#define MR_RST_CONG_SEL                 0x00000000u
 #define MR_RST_PORT_ROLE                0x00000000u
 #define MR_RST_PORT_MASK                0x00000000u
 #define MR_RST_PORT_CREDIT              0x01800010u
@@ -104,6 +121,30 @@
 
 #define MR_RX_TIMEOUT_SHIFT             0u
 #define MR_RX_TIMEOUT_MASK              0x0000FFFFu
+
+/* ---------------------------------------------------------------------------
+ * Adaptive routing and congestion
+ * ------------------------------------------------------------------------ */
+#define MR_ADAPT_BIAS_MASK              0x000003FFu
+#define MR_ADAPT_HYST_MASK              0x000003FFu
+#define MR_LFSR_SEED_MASK               0x0000FFFFu
+#define MR_REROUTE_TIMEOUT_MASK         0x0000FFFFu
+
+#define MR_METRIC_WEIGHT_UNSENT_SHIFT   0u
+#define MR_METRIC_WEIGHT_UNSENT_MASK    0x00000007u
+#define MR_METRIC_WEIGHT_WAITING_SHIFT  4u
+#define MR_METRIC_WEIGHT_WAITING_MASK   0x00000070u
+#define MR_METRIC_WEIGHT_MISSING_SHIFT  8u
+#define MR_METRIC_WEIGHT_MISSING_MASK   0x00000700u
+#define MR_METRIC_WEIGHT_REMOTE_SHIFT   12u
+#define MR_METRIC_WEIGHT_REMOTE_MASK    0x00007000u
+
+#define MR_CREDIT_REF_MASK              0x000003FFu
+
+#define MR_CONG_CTRL_INTERVAL_SHIFT     0u
+#define MR_CONG_CTRL_INTERVAL_MASK      0x0000FFFFu
+#define MR_CONG_CTRL_USE_SEL_SHIFT      16u
+#define MR_CONG_CTRL_USE_SEL_MASK       0x00010000u
 
 /* ---------------------------------------------------------------------------
  * BANK_CTRL, TBL_ADDR, TBL_DATA
