@@ -8,6 +8,8 @@ module mr_adapt
     input logic              clk,
     input logic              rst_n,
           mr_rtcand_if.adapt cand,
+          mr_cong_if.adapt   cong,
+          mr_cfg_if.adapt    cfg,
           mr_rtsel_if.adapt  sel
 );
 

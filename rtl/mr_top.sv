@@ -85,6 +85,7 @@ module mr_top
   mr_col_if col_if[NUM_PORTS] ();
   mr_credit_if credit_if[NUM_PORTS] ();
   mr_out_if out_if[NUM_PORTS] ();
+  mr_cong_if cong_if[NUM_PORTS] ();
 
   // --------------------------------------------------------------------------
   // Ports
@@ -125,6 +126,8 @@ module mr_top
         .clk  (clk),
         .rst_n(rst_n),
         .cand (rtcand_if[p]),
+        .cong (cong_if[p]),
+        .cfg  (cfg_if[p]),
         .sel  (rtsel_if[p])
     );
 
