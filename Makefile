@@ -18,7 +18,7 @@ ELAB_DIMS  ?= 2
 # so every unit is elaborated alone at full size. A tile alone leaves the other
 # tiles' elements of its column interfaces undriven, so its two logic blocks
 # stand in for it.
-ELAB_UNITS ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile_slots mr_tile_switch mr_col mr_tx mr_csr
+ELAB_UNITS ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile_slots mr_tile_switch mr_col mr_tx mr_cong mr_csr
 TEST_LIST  ?= dv/tests.txt
 KNOWN_LIST ?= dv/known_failures.txt
 

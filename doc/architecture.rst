@@ -29,7 +29,9 @@ mr_ibuf   64     Flit RAM, linked lists, descriptors, request window,
 mr_tile   64     Request slots and lanes, grant return, row buffers,
                  subswitch with age arbiters
 mr_col    64     Credit allocator, epoch, column buffers, output arbiter
-mr_tx     64     Downstream credit counters, output stage, credit return
+mr_tx     64     Downstream credit counters, output stage, credit return,
+                 congestion metric and count-0 messages
+mr_cong   1      Metric broadcast to every input, congestion field
 mr_csr    1      AXI4-Lite, registers, tables, counters, error log
 mr_top    1      Flat ports, unit arrays, row and column wiring
 ========  =====  ===========================================================
@@ -61,6 +63,7 @@ mr_col_if    one per output            the tiles of its column and mr_col
 mr_credit_if one per output            mr_col and mr_tx
 mr_out_if    one per output            mr_col and mr_tx
 mr_crret_if  one per port              mr_rx and mr_tx of the same port
+mr_cong_if   one per port              mr_tx, mr_cong and mr_adapt
 mr_cfg_if    one per port              mr_csr and the port units
 ===========  ========================  ====================================
 
@@ -158,6 +161,9 @@ the charge, returned credits and refunds in the same update, so that
 and a credit that returns in the cycle one is consumed, at zero or not, is
 counted exactly. A counter that would pass IBUF_FLITS saturates there and
 raises EV_CREDIT_OVF. No counter ever wraps.
+
+mr_col also shows two terms of the congestion metric on mr_credit_if, each
+from its own register (section 8.1).
 
 mr_col owns the epoch bit of its output and shows it on mr_credit_if. Every
 head that mr_col hands to mr_tx carries the epoch of its grant. mr_tx discards
@@ -331,3 +337,104 @@ Column buffers          output    Flops, one FIFO per (tile row, class)
 
 mr_ram_1r1w has a registered read. A read of the address that is written in
 the same cycle returns undefined data on the macros, so no unit does it.
+
+8 Congestion metric and field
+=============================
+
+8.1 Metric terms
+----------------
+
+Every output computes its metric in mr_tx_metric, one register behind its
+four terms. Each term is held in a register of its own that changes in the
+cycle after the event, as listed below.
+
+====  ======================  ==============  ===============================
+Term  Register                Unit            Event
+====  ======================  ==============  ===============================
+U     unsent_q                mr_col_load     Charge of a grant, hand-off of
+                                              a flit to mr_tx
+W     waiting_q               mr_col_load     Lane change, grant on gnt
+M     res_q, shared_q         mr_tx           Charge, credit message, refund
+F     remote_q                mr_tx_metric    Message on in_cr, port down
+====  ======================  ==============  ===============================
+
+U counts the flits charged by the allocator and not yet handed to mr_tx. The
+allocator's own cap counter is not used for it, because that counter sees a
+hand-off one cycle late through the registered strobes of the output
+arbiter. A packet that ends short takes its whole unsent charge out of U with
+its tail.
+
+W is the sum of the requests that the lanes of the column show, summed over
+every tile row and VC in one adder tree. A lane still shows a granted request
+in the cycle its grant is on gnt and in the next one. For a lane whose tile
+row, VC and local input match such a grant, W takes only the second request
+when one of two was granted, and nothing when both were. This is exact
+because mr_tile reflects a grant exactly two cycles after gnt. A tile that
+reflected it one cycle earlier, which the lane contract allows, would be
+under-counted for that cycle.
+
+M is CREDIT_REF minus the sum of the nine credit counters, or 0. F is loaded
+from every message on in_cr while the port is up, count-0 messages included,
+and cleared while it is down. The shifts, the sum and the saturation at 255
+then fit in the metric's one cycle.
+
+8.2 Broadcast
+-------------
+
+mr_cong carries the metrics to the inputs in two register stages. The column
+stage keeps one bank per tile column with the metrics of that column's
+outputs (o mod TILE_DIM equal to the column), so each metric travels only
+along its own column. The row stage keeps one bank per tile row with every
+metric, filled from the TILE_DIM column banks, and every input of the row
+reads its row's bank through cong_if[p].metrics.
+
+This scheme was chosen because it is regular wiring that a layout can place
+as column trunks and row trunks. A direct copy per input would be a crossbar
+of NUM_PORTS x NUM_PORTS separately routed 8-bit buses and 32768 flops at
+full size. The two banks hold 512 and 4096 flops at full size. The
+staleness of every stage, counted from the cycle t of the event, is listed
+below.
+
+=============================  =========  ================================
+Stage                          Cycle      Register
+=============================  =========  ================================
+Term                           t + 1      Section 8.1
+Metric                         t + 2      mr_tx_metric metric_q
+Column stage                   t + 3      mr_cong col_metric_q
+Row stage, read by the inputs  t + 4      mr_cong row_metric_q
+=============================  =========  ================================
+
+The bound checker mr_cong_chk asserts that every input's copy of every
+metric equals that output's metric register of exactly two cycles before.
+
+8.3 Field
+---------
+
+The field is the upper four bits of a metric (the metric divided by 16).
+mr_cong registers the selection of outputs from CONG_CTRL, CONG_SEL and the
+port roles once, takes the largest field of the selected outputs of each
+column in the column stage and the largest over the columns in the row
+stage. Every row bank holds its own copy, which the mr_tx units of that row
+read. The field of an event at t is therefore in the row banks at t + 4, like
+the metrics, and on out_cr_cong at t + 5 when a message leaves in that
+cycle. A write to CONG_CTRL, CONG_SEL or a PORT_ROLE register acts on the
+field four cycles after the register changes.
+
+Every message on out_cr carries the field of the cycle before. mr_tx keeps
+the last field it sent, cleared while the port is down because the
+neighbor's copy is then 0, and the cycles since its last message. When the
+field differs from the last one sent, the port is up, no credit message is
+handed over in that cycle and the next message would leave at least the
+CONG_CTRL interval after the last one, mr_tx loads a message with count 0,
+VC 0 and pool 0. A credit message always has priority and carries the new
+field itself. The neighbor therefore sees a change at t + 5 at the earliest,
+and otherwise with the next credit message or once the interval has passed
+since the last message.
+
+8.4 Timing
+----------
+
+The lane sum of W adds NUM_PORTS five-bit terms in the first stage after the
+lanes, next to the allocator's first stage. The metric adds the nine credit
+counters, subtracts them from CREDIT_REF and shifts and adds the four terms
+in one cycle from registers. The field maxima compare four-bit values only.

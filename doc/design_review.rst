@@ -53,7 +53,9 @@ yet says so, and the gap is also in the known-issues list of the README.
      - major
      - A changed field goes out in a count-0 credit message within a register
        interval.
-     - Not built yet. The congestion field is part of adaptive routing.
+     - unit-col (count-0 messages at intervals 0 and 40, behind credit
+       messages and across a link drop), mr_cong_chk in every top-level
+       test.
    * - R5
      - A prefetched Valiant candidate equals the destination group, and a
        bank swap leaves candidates from the old bank.
@@ -116,7 +118,9 @@ yet says so, and the gap is also in the known-issues list of the README.
      - critical
      - Metric from output state only, power-of-two weights, staleness counted
        from the event.
-     - Not built yet. The congestion broadcast is part of adaptive routing.
+     - unit-col (every term, weight and saturation against the formula),
+       mr_cong_chk (every copy exactly two cycles behind the metric) in
+       every top-level test.
    * - R13
      - The allocator, tile switch and output arbiter do not close timing in
        one cycle, and the latency table missed the window step.

@@ -10,3 +10,4 @@ rtl/chk/mr_csr_chk.sv
 rtl/chk/mr_ibuf_chk.sv
 rtl/chk/mr_tile_chk.sv
 rtl/chk/mr_top_chk.sv
+rtl/chk/mr_cong_chk.sv

@@ -55,6 +55,25 @@ module mr_col
   assign cfg.col_ev = '0;
 
   // --------------------------------------------------------------------------
+  // Metric terms
+  // --------------------------------------------------------------------------
+  mr_col_load u_load (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lane        (col.lane),
+      .gnt_valid   (col.gnt_valid),
+      .gnt         (col.gnt),
+      .charge_valid(credit.charge_valid),
+      .charge_flits(credit.charge_flits),
+      .move        (out.valid && out.ready),
+      .move_head   (out.flit.head),
+      .move_tail   (out.flit.tail),
+      .move_length (out.flit.length),
+      .unsent      (credit.unsent),
+      .waiting     (credit.waiting)
+  );
+
+  // --------------------------------------------------------------------------
   // Column buffers, one per tile row and class
   // --------------------------------------------------------------------------
   logic         [NUM_BUFS-1:0] buf_pop;

@@ -63,6 +63,7 @@ package mr_pkg;
   // Congestion metric and adaptive routing
   // --------------------------------------------------------------------------
   localparam int METRIC_BITS = 8;
+  localparam int TERM_BITS = 11;
   localparam int COST_BITS = 11;
   localparam int BIAS_BITS = 10;
   localparam int SHIFT_BITS = 3;

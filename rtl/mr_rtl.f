@@ -27,8 +27,11 @@ rtl/mr_col_arb.sv
 rtl/mr_col_buf.sv
 rtl/mr_col_alloc.sv
 rtl/mr_col_out.sv
+rtl/mr_col_load.sv
 rtl/mr_col.sv
+rtl/mr_tx_metric.sv
 rtl/mr_tx.sv
+rtl/mr_cong.sv
 rtl/mr_csr_rrarb.sv
 rtl/mr_csr_sum.sv
 rtl/mr_csr_evq.sv

@@ -166,6 +166,7 @@ module mr_top
         .credit      (credit_if[p]),
         .crret       (crret_if[p]),
         .cfg         (cfg_if[p]),
+        .cong        (cong_if[p]),
         .out_valid   (out_valid[p]),
         .out_data    (out_data[p]),
         .out_vc      (out_vc[p]),
@@ -203,6 +204,16 @@ module mr_top
       );
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Congestion metrics and field
+  // --------------------------------------------------------------------------
+  mr_cong u_cong (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cong (cong_if),
+      .cfg  (cfg_if[0])
+  );
 
   // --------------------------------------------------------------------------
   // Configuration and status

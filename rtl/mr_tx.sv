@@ -11,6 +11,7 @@ module mr_tx
            mr_credit_if.tx                     credit,
            mr_crret_if.tx                      crret,
            mr_cfg_if.tx                        cfg,
+           mr_cong_if.tx                       cong,
     output logic                               out_valid,
     output logic           [   FLIT_WIDTH-1:0] out_data,
     output logic           [      VC_BITS-1:0] out_vc,
@@ -226,19 +227,23 @@ module mr_tx
   assign credit.cnt_res    = res_q;
   assign credit.cnt_shared = shared_q;
 
-  // Last congestion field of the link
-  // The congestion metric that reads it is not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [CONG_BITS-1:0] link_cong_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      link_cong_q <= '0;
-    end else if (ret_valid) begin
-      link_cong_q <= in_cr_cong;
-    end
-  end
+  // --------------------------------------------------------------------------
+  // Congestion metric
+  // --------------------------------------------------------------------------
+  mr_tx_metric u_metric (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .port_up   (port_up),
+      .weight    (cfg.metric_weight),
+      .credit_ref(cfg.credit_ref),
+      .unsent    (credit.unsent),
+      .waiting   (credit.waiting),
+      .cnt_res   (res_q),
+      .cnt_shared(shared_q),
+      .link_valid(ret_valid),
+      .link_cong (in_cr_cong),
+      .metric    (cong.metric)
+  );
 
   // --------------------------------------------------------------------------
   // Events and strobes
@@ -300,24 +305,55 @@ module mr_tx
   // --------------------------------------------------------------------------
   // Credit return
   // --------------------------------------------------------------------------
+  localparam int GAP_BITS = TIMEOUT_BITS + 1;
+
   logic                     cr_valid_q;
   logic [      VC_BITS-1:0] cr_vc_q;
   logic                     cr_pool_q;
   logic [CR_COUNT_BITS-1:0] cr_count_q;
+  logic [    CONG_BITS-1:0] cr_cong_q;
+  logic [    CONG_BITS-1:0] sent_cong_q;
+  logic [ TIMEOUT_BITS-1:0] gap_q;
+  logic                     gap_passed;
+  logic                     zero_due;
+  logic                     cr_load;
 
   assign crret.ready = 1'b1;
 
+  // Congestion-only message
+  // gap_q counts the cycles since the last message left, so the message
+  // loaded now leaves gap_q + 1 cycles after it.
+  assign gap_passed = (GAP_BITS'(gap_q) + 1'b1) >= GAP_BITS'(cfg.cong_interval);
+  assign zero_due   = port_up && !crret.valid && (cong.field != sent_cong_q) && gap_passed;
+  assign cr_load    = crret.valid || zero_due;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cr_valid_q <= 1'b0;
-      cr_vc_q    <= '0;
-      cr_pool_q  <= 1'b0;
-      cr_count_q <= '0;
+      cr_valid_q  <= 1'b0;
+      cr_vc_q     <= '0;
+      cr_pool_q   <= 1'b0;
+      cr_count_q  <= '0;
+      cr_cong_q   <= '0;
+      sent_cong_q <= '0;
+      gap_q       <= '1;
     end else begin
-      cr_valid_q <= crret.valid;
-      cr_vc_q    <= crret.vc;
-      cr_pool_q  <= crret.pool;
-      cr_count_q <= crret.count;
+      cr_valid_q <= cr_load;
+      cr_vc_q    <= crret.valid ? crret.vc : '0;
+      cr_pool_q  <= crret.valid ? crret.pool : POOL_RESERVE;
+      cr_count_q <= crret.valid ? crret.count : '0;
+      cr_cong_q  <= cong.field;
+
+      if (!port_up) begin
+        sent_cong_q <= '0;
+      end else if (cr_load) begin
+        sent_cong_q <= cong.field;
+      end
+
+      if (cr_load) begin
+        gap_q <= '0;
+      end else if (gap_q != '1) begin
+        gap_q <= gap_q + 1'b1;
+      end
     end
   end
 
@@ -325,6 +361,6 @@ module mr_tx
   assign out_cr_vc    = cr_vc_q;
   assign out_cr_pool  = cr_pool_q;
   assign out_cr_count = cr_count_q;
-  assign out_cr_cong  = '0;
+  assign out_cr_cong  = cr_cong_q;
 
 endmodule

@@ -60,7 +60,7 @@ done
 
 # Verilator needs more than the machine's 24 GB for the whole top at full
 # size, so there it lints every unit alone and slang takes the whole top.
-units=(mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile mr_col mr_tx mr_csr)
+units=(mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile mr_col mr_tx mr_cong mr_csr)
 
 for build in "${builds[@]}"; do
   read -r dim list <<<"$build"

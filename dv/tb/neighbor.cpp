@@ -159,8 +159,12 @@ void Sender::sense(const PortSense& s, bool core_up, bool core_up_prev) {
     return;
   }
   if (!core_up) return;
-  if (s.cr_count == 0) error("in %d: credit message with count 0", port_);
-  if (s.cr_cong != 0) error("in %d: out_cr_cong is %d", port_, s.cr_cong);
+  // a count-0 message carries only the congestion field
+  if (s.cr_count == 0) {
+    if (s.cr_vc != 0 || s.cr_pool)
+      error("in %d: count-0 message on vc %d pool %d", port_, s.cr_vc, s.cr_pool);
+    return;
+  }
   credits_received += s.cr_count;
   if (s.cr_pool) {
     cnt_s_ += s.cr_count;

@@ -5,23 +5,21 @@
 module mr_top_chk
   import mr_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic     [NUM_PORTS-1:0]                    out_valid,
-    input logic     [NUM_PORTS-1:0][   FLIT_WIDTH-1:0] out_data,
-    input logic     [NUM_PORTS-1:0][      VC_BITS-1:0] out_vc,
-    input logic     [NUM_PORTS-1:0]                    out_head,
-    input logic     [NUM_PORTS-1:0]                    out_tail,
-    input logic     [NUM_PORTS-1:0]                    out_err,
-    input logic     [NUM_PORTS-1:0]                    out_pool,
-    input logic     [NUM_PORTS-1:0]                    out_ready,
-    input logic     [NUM_PORTS-1:0]                    out_cr_valid,
-    input logic     [NUM_PORTS-1:0][CR_COUNT_BITS-1:0] out_cr_count,
-    input logic     [NUM_PORTS-1:0][    CONG_BITS-1:0] out_cr_cong,
-    input logic     [NUM_PORTS-1:0]                    link_up,
-    input logic     [NUM_PORTS-1:0]                    link_reset,
-          mr_row_if                                    rows        [NUM_PORTS],
-          mr_col_if                                    cols        [NUM_PORTS]
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic     [NUM_PORTS-1:0]                 out_valid,
+    input logic     [NUM_PORTS-1:0][FLIT_WIDTH-1:0] out_data,
+    input logic     [NUM_PORTS-1:0][   VC_BITS-1:0] out_vc,
+    input logic     [NUM_PORTS-1:0]                 out_head,
+    input logic     [NUM_PORTS-1:0]                 out_tail,
+    input logic     [NUM_PORTS-1:0]                 out_err,
+    input logic     [NUM_PORTS-1:0]                 out_pool,
+    input logic     [NUM_PORTS-1:0]                 out_ready,
+    input logic     [NUM_PORTS-1:0]                 out_cr_valid,
+    input logic     [NUM_PORTS-1:0]                 link_up,
+    input logic     [NUM_PORTS-1:0]                 link_reset,
+          mr_row_if                                 rows        [NUM_PORTS],
+          mr_col_if                                 cols        [NUM_PORTS]
 );
 
   localparam int NUM_TAGS = 1 << TAG_BITS;
@@ -67,10 +65,6 @@ module mr_top_chk
     ) && $stable(
         out_pool[p]
     ));
-
-    a_credit_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        out_cr_valid[p] |-> (out_cr_count[p] != '0) && (out_cr_cong[p] == '0));
 
     // ------------------------------------------------------------------------
     // Output framing
@@ -178,8 +172,6 @@ bind mr_top mr_top_chk u_mr_top_chk (
     .out_pool    (out_pool),
     .out_ready   (out_ready),
     .out_cr_valid(out_cr_valid),
-    .out_cr_count(out_cr_count),
-    .out_cr_cong (out_cr_cong),
     .link_up     (link_up),
     .link_reset  (link_reset),
     .rows        (row_if),

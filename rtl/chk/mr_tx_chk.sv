@@ -141,17 +141,24 @@ module mr_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n) cr_ready)
   else $error("%m: credit return not ready");
 
+  // A message that mr_rx did not hand over carries only the congestion field.
   a_cr_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 1'b1 |-> (out_cr_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 $past(
       cr_valid
-  )) && (!out_cr_valid || ((out_cr_vc == $past(
+  ) |-> out_cr_valid && (out_cr_vc == $past(
       cr_vc
   )) && (out_cr_pool == $past(
       cr_pool
   )) && (out_cr_count == $past(
       cr_count
-  )))))
+  )))
   else $error("%m: credit message not passed on");
+
+  a_cr_invented :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 out_cr_valid && !$past(
+      cr_valid
+  ) |-> out_cr_count == '0)
+  else $error("%m: credit message with credits that were not returned");
 
 endmodule
 

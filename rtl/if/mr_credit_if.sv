@@ -15,6 +15,10 @@ interface mr_credit_if;
   logic [ FLITS_BITS-1:0] charge_flits;
   logic                   epoch;
 
+  // metric terms, registered in mr_col
+  logic [  TERM_BITS-1:0] unsent;
+  logic [  TERM_BITS-1:0] waiting;
+
   modport tx(
       output cnt_res,
       output cnt_shared,
@@ -23,7 +27,9 @@ interface mr_credit_if;
       input charge_vc,
       input charge_pool,
       input charge_flits,
-      input epoch
+      input epoch,
+      input unsent,
+      input waiting
   );
 
   modport col(
@@ -34,6 +40,8 @@ interface mr_credit_if;
       output charge_vc,
       output charge_pool,
       output charge_flits,
-      output epoch
+      output epoch,
+      output unsent,
+      output waiting
   );
 endinterface

@@ -19,7 +19,9 @@ sources=(
   rtl/mr_col_buf.sv
   rtl/mr_col_alloc.sv
   rtl/mr_col_out.sv
+  rtl/mr_col_load.sv
   rtl/mr_col.sv
+  rtl/mr_tx_metric.sv
   rtl/mr_tx.sv
   rtl/chk/mr_col_chk.sv
   rtl/chk/mr_tx_chk.sv

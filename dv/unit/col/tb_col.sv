@@ -23,6 +23,7 @@ module tb_col;
   mr_out_if out_if ();
   mr_cfg_if cfg_if ();
   mr_crret_if crret_if ();
+  mr_cong_if cong_if ();
 
   logic                     out_valid;
   logic [   FLIT_WIDTH-1:0] out_data;
@@ -59,6 +60,7 @@ module tb_col;
       .credit      (credit_if),
       .crret       (crret_if),
       .cfg         (cfg_if),
+      .cong        (cong_if),
       .out_valid   (out_valid),
       .out_data    (out_data),
       .out_vc      (out_vc),
@@ -110,6 +112,19 @@ module tb_col;
   int res_alloc            [NUM_VCS];
   int shared_alloc = 384;
 
+  // congestion terms and field
+  int field_permille = 20;
+  int crret_permille = 200;
+  int zero_permille = 0;
+  int cong_fixed = -1;
+  int field_value = 0;
+  int interval_value = 64;
+  int ref_value = 512;
+  int shift_unsent = 0;
+  int shift_waiting = 0;
+  int shift_missing = 1;
+  int shift_remote = 0;
+
   // --------------------------------------------------------------------------
   // Check counters
   // --------------------------------------------------------------------------
@@ -142,6 +157,21 @@ module tb_col;
   int n_ties = 0;
   int n_starts = 0;
   int n_start_compared = 0;
+  int n_metric_checks = 0;
+  int n_metric_skipped = 0;
+  int n_metric_sat = 0;
+  int n_term_u = 0;
+  int n_term_w = 0;
+  int n_term_m = 0;
+  int n_term_f = 0;
+  int n_field_msgs = 0;
+  int n_zero_msgs = 0;
+  int n_zero_wait = 0;
+  int n_zero_deferred = 0;
+  int n_zero_down = 0;
+  int zero_cycle = 0;
+  int zero_field = 0;
+  int zero_gap_min = 0;
 
   task automatic fail(input string msg);
     $display("FAIL cycle %0d: %s", cycle, msg);
@@ -272,6 +302,27 @@ module tb_col;
   int                     rx_idx = 0;
   int                     discards_seen = 0;
 
+  // metric terms and the expected metric
+  int                     exp_metric;
+  bit                     exp_valid;
+  bit                     exp_suspect;
+  int                     w_next;
+  bit                     w_suspect;
+  bit                     early_next;
+  int                     f_model;
+  int                     held;
+  int                     missing;
+
+  // field on the output's credit messages
+  int                     sent_m;
+  bit                     up_prev_m;
+  int                     gap_m;
+  bit                     due_prev;
+  int                     field_prev;
+  int                     sent_eff;
+  int                     elapsed;
+  bit                     field_due;
+
   // input-side credit messages for the port's own buffer
   bit                     crret_valid_prev;
   int                     crret_vc_prev;
@@ -284,6 +335,38 @@ module tb_col;
 
   function automatic int counter(input int pool);
     return (pool == SHARED) ? int'(credit_if.cnt_shared) : int'(credit_if.cnt_res[pool]);
+  endfunction
+
+  function automatic mr_weight_t weights(input int unsent_shift, input int waiting_shift,
+                                         input int missing_shift, input int remote_shift);
+    mr_weight_t w;
+    w.unsent  = SHIFT_BITS'(unsent_shift);
+    w.waiting = SHIFT_BITS'(waiting_shift);
+    w.missing = SHIFT_BITS'(missing_shift);
+    w.remote  = SHIFT_BITS'(remote_shift);
+    return w;
+  endfunction
+
+  // Metric of the interface specification, section 8
+  function automatic int metric_of(input int u, input int w, input int m, input int f,
+                                   input mr_weight_t wt);
+    int sum;
+    sum = (u >> wt.unsent) + (w >> wt.waiting) + (m >> wt.missing) + ((16 * f) >> wt.remote);
+    return (sum > 255) ? 255 : sum;
+  endfunction
+
+  // Flits of the requests a lane shows that have no grant yet
+  function automatic int lane_waiting(input int r, input int v);
+    int sum;
+    sum = 0;
+    if (lane_now[r][v].valid) begin
+      for (int k = 0; k < (lane_now[r][v].two_avail ? 2 : 1); k++) begin
+        if (!pkts[lane_id_now[r][v][k]].granted) begin
+          sum += pkts[lane_id_now[r][v][k]].length + 1;
+        end
+      end
+    end
+    return sum;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -692,6 +775,33 @@ module tb_col;
       cycle = cycle + 1;
 
       // ----------------------------------------------------------------------
+      // Metric of the terms one cycle ago
+      // ----------------------------------------------------------------------
+      if (exp_valid && !exp_suspect) begin
+        n_metric_checks++;
+        if (int'(cong_if.metric) != exp_metric) begin
+          fail($sformatf("metric %0d, expected %0d", cong_if.metric, exp_metric));
+        end
+      end else if (exp_valid) begin
+        n_metric_skipped++;
+      end
+      held = 0;
+      for (int q = 0; q < NUM_POOLS; q++) begin
+        held += counter(q);
+      end
+      missing = (int'(cfg_if.credit_ref) > held) ? int'(cfg_if.credit_ref) - held : 0;
+      exp_metric = metric_of(unsent, w_next, missing, f_model, cfg_if.metric_weight);
+      exp_suspect = w_suspect;
+      exp_valid = 1'b1;
+      n_metric_sat += int'(((unsent >> cfg_if.metric_weight.unsent)
+          + (w_next >> cfg_if.metric_weight.waiting) + (missing >> cfg_if.metric_weight.missing)
+          + ((16 * f_model) >> cfg_if.metric_weight.remote)) > 255);
+      n_term_u += int'(unsent > 0);
+      n_term_w += int'(w_next > 0);
+      n_term_m += int'(missing > 0);
+      n_term_f += int'(f_model > 0);
+
+      // ----------------------------------------------------------------------
       // Link state of this cycle
       // ----------------------------------------------------------------------
       if (up_prev && !up_now) begin
@@ -742,6 +852,16 @@ module tb_col;
       if (charge_prev && (gnts == 0)) begin
         fail("charge without a grant");
       end
+
+      // A lane that reflected its grant a cycle early still counts the
+      // granted request in mr_col, so the metric is not compared for it.
+      w_next = 0;
+      for (int r = 0; r < TILE_DIM; r++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          w_next += lane_waiting(r, v);
+        end
+      end
+      w_suspect = early_next;
 
       // ----------------------------------------------------------------------
       // Charge of this cycle
@@ -935,15 +1055,59 @@ module tb_col;
         end
       end
 
-      if (out_cr_valid != crret_valid_prev) begin
-        fail("credit message to the link lost or invented");
+      if (!up_now) begin
+        f_model = 0;
+      end else if (in_cr_valid) begin
+        f_model = int'(in_cr_cong);
       end
-      if (out_cr_valid && ((int'(out_cr_vc) != crret_vc_prev)
-          || (int'(out_cr_pool) != crret_pool_prev) || (int'(out_cr_count) != crret_count_prev)
-          || (out_cr_cong != '0))) begin
-        fail("credit message to the link changed");
+
+      // credit and count-0 messages to the link
+      if (crret_valid_prev) begin
+        if (!out_cr_valid || (int'(out_cr_vc) != crret_vc_prev)
+            || (int'(out_cr_pool) != crret_pool_prev) || (int'(out_cr_count) != crret_count_prev))
+            begin
+          fail("credit message to the link lost or changed");
+        end
+      end else if (due_prev) begin
+        if (!out_cr_valid || (out_cr_count != '0) || (out_cr_vc != '0) || (out_cr_pool != 1'b0))
+            begin
+          fail($sformatf("count-0 message for field %0d missing", field_prev));
+        end
+        n_zero_msgs++;
+        if (cycle - zero_cycle < zero_gap_min) begin
+          zero_gap_min = cycle - zero_cycle;
+        end
+        zero_cycle = cycle;
+        zero_field = int'(out_cr_cong);
+      end else if (out_cr_valid) begin
+        fail("credit message to the link invented");
       end
-      n_crret += int'(out_cr_valid);
+      if (out_cr_valid && (int'(out_cr_cong) != field_prev)) begin
+        fail($sformatf("credit message with field %0d, expected %0d", out_cr_cong, field_prev));
+      end
+      n_field_msgs += int'(out_cr_valid && (out_cr_cong != '0));
+      n_crret += int'(out_cr_valid && crret_valid_prev);
+
+      // field rule for the message after this cycle
+      sent_eff = !up_prev_m ? 0 : (out_cr_valid ? int'(out_cr_cong) : sent_m);
+      elapsed = out_cr_valid ? 1 : gap_m + 1;
+      field_due = up_now && !crret_if.valid && (int'(cong_if.field) != sent_eff)
+          && (elapsed >= int'(cfg_if.cong_interval));
+      if (up_now && (int'(cong_if.field) != sent_eff)) begin
+        if (elapsed < int'(cfg_if.cong_interval)) begin
+          n_zero_wait++;
+        end else if (crret_if.valid) begin
+          n_zero_deferred++;
+        end
+      end
+      if (!up_now && (cong_if.field != '0)) begin
+        n_zero_down++;
+      end
+      sent_m           = sent_eff;
+      gap_m            = (elapsed > (1 << 20)) ? (1 << 20) : elapsed;
+      up_prev_m        = up_now;
+      due_prev         = field_due;
+      field_prev       = int'(cong_if.field);
       crret_valid_prev = crret_if.valid && crret_if.ready;
       crret_vc_prev    = int'(crret_if.vc);
       crret_pool_prev  = int'(crret_if.pool);
@@ -997,11 +1161,15 @@ module tb_col;
         cr_valid_q <= 1'b1;
         cr_pool_q  <= m.pool;
         cr_count_q <= m.count;
+      end else if (chance(zero_permille)) begin
+        cr_valid_q <= 1'b1;
+        cr_pool_q  <= 0;
+        cr_count_q <= 0;
       end
       for (int q = 0; q < NUM_POOLS; q++) begin
         pending_q[q] <= pending[q];
       end
-      cong_q <= CONG_BITS'($urandom);
+      cong_q <= CONG_BITS'((cong_fixed >= 0) ? cong_fixed : $urandom);
 
       // ----------------------------------------------------------------------
       // Column channels
@@ -1093,9 +1261,13 @@ module tb_col;
       lane_d1    = lane_now;
       lane_id_d2 = lane_id_d1;
       lane_id_d1 = lane_id_now;
+      early_next = 1'b0;
       for (int r = 0; r < TILE_DIM; r++) begin
         early = chance(early_permille);
         for (int v = 0; v < NUM_VCS; v++) begin
+          if (early && (last_gnt[r][v] == cycle)) begin
+            early_next = 1'b1;
+          end
           if (early || (last_gnt[r][v] != cycle)) begin
             lane_now[r][v]    = lane_post[r][v];
             lane_id_now[r][v] = lane_id_post[r][v];
@@ -1126,11 +1298,18 @@ module tb_col;
       up_now  = link_want;
       crret_if.port_up <= link_want;
       out_ready        <= !chance(stall_permille);
-      crret_if.valid   <= chance(200);
+      crret_if.valid   <= chance(crret_permille);
       crret_if.vc      <= VC_BITS'($urandom);
       crret_if.pool    <= 1'($urandom);
       crret_if.count   <= CR_COUNT_BITS'(pick(1, 15));
       cfg_if.gnt_cap   <= CREDIT_BITS'(cap_value);
+      if (chance(field_permille)) begin
+        field_value = pick(0, 15);
+      end
+      cong_if.field        <= CONG_BITS'(field_value);
+      cfg_if.metric_weight <= weights(shift_unsent, shift_waiting, shift_missing, shift_remote);
+      cfg_if.credit_ref    <= CREDIT_BITS'(ref_value);
+      cfg_if.cong_interval <= TIMEOUT_BITS'(interval_value);
     end
   end
 
@@ -1227,6 +1406,18 @@ module tb_col;
     age_saturated  = 1'b0;
     react_on       = 1'b0;
     refill_one     = 1'b0;
+
+    // congestion terms, weights and field changes
+    field_permille = 20;
+    crret_permille = 200;
+    zero_permille  = 20;
+    cong_fixed     = -1;
+    interval_value = pick(0, 3) * pick(0, 20);
+    ref_value      = pick(0, 1023);
+    shift_unsent   = pick(0, 7);
+    shift_waiting  = pick(0, 7);
+    shift_missing  = pick(0, 7);
+    shift_remote   = pick(0, 7);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1253,14 +1444,19 @@ module tb_col;
     for (int q = 0; q < NUM_POOLS; q++) begin
       pending_q[q] = 0;
     end
-    crret_if.valid   = 1'b0;
-    crret_if.vc      = '0;
-    crret_if.pool    = 1'b0;
-    crret_if.count   = '0;
-    crret_if.port_up = 1'b0;
-    cfg_if.gnt_cap   = CREDIT_BITS'(27);
-    charge_prev      = 1'b0;
-    crret_valid_prev = 1'b0;
+    crret_if.valid       = 1'b0;
+    crret_if.vc          = '0;
+    crret_if.pool        = 1'b0;
+    crret_if.count       = '0;
+    crret_if.port_up     = 1'b0;
+    cfg_if.gnt_cap       = CREDIT_BITS'(27);
+    cfg_if.metric_weight = weights(shift_unsent, shift_waiting, shift_missing, shift_remote);
+    cfg_if.credit_ref    = CREDIT_BITS'(ref_value);
+    cfg_if.cong_interval = TIMEOUT_BITS'(interval_value);
+    cong_if.field        = '0;
+    gap_m                = 1 << 20;
+    charge_prev          = 1'b0;
+    crret_valid_prev     = 1'b0;
     for (int r = 0; r < TILE_DIM; r++) begin
       col_if.cflit_valid[r] = 1'b0;
       col_if.cflit[r]       = '0;
@@ -1508,6 +1704,151 @@ module tb_col;
     $display("check credit overflow  : counter held at %0d, %0d events", IBUF_FLITS, n_ovf_events);
 
     // ------------------------------------------------------------------------
+    // Metric terms alone
+    // ------------------------------------------------------------------------
+    defaults();
+    zero_permille  = 0;
+    field_permille = 0;
+    drain("metric idle");
+    shift_unsent  = 0;
+    shift_waiting = 0;
+    shift_missing = 0;
+    ref_value     = 0;
+    for (int round = 0; round < 4; round++) begin
+      shift_remote  = round * 2;
+      cong_fixed    = 15 - round * 4;
+      zero_permille = 1000;
+      @(posedge clk);
+      zero_permille = 0;
+      repeat (6) @(posedge clk);
+      if (int'(cong_if.metric) != ((16 * cong_fixed) >> (round * 2))) begin
+        fail($sformatf(
+             "remote field %0d with shift %0d gives metric %0d",
+             cong_fixed,
+             round * 2,
+             cong_if.metric
+             ));
+      end
+    end
+    link(1'b0);
+    repeat (4) @(posedge clk);
+    if (cong_if.metric != '0) begin
+      fail($sformatf("metric %0d with the link down and nothing to send", cong_if.metric));
+    end
+    cong_fixed = 0;
+    link(1'b1);
+    wait_advertised();
+    shift_unsent  = 7;
+    shift_waiting = 7;
+    shift_missing = 0;
+    shift_remote  = 7;
+    ref_value     = 16 * NUM_VCS + 384 + 88;
+    repeat (4) @(posedge clk);
+    if (cong_if.metric != 8'd88) begin
+      fail($sformatf("88 missing credits give metric %0d", cong_if.metric));
+    end
+    ref_value = 1023;
+    repeat (4) @(posedge clk);
+    if (cong_if.metric != 8'd255) begin
+      fail($sformatf("511 missing credits give metric %0d, not saturated", cong_if.metric));
+    end
+    ref_value = 100;
+    repeat (4) @(posedge clk);
+    if (cong_if.metric != '0) begin
+      fail($sformatf("metric %0d with more credits than the reference", cong_if.metric));
+    end
+
+    // A stalled link fills the output with granted flits and the lanes with
+    // waiting ones, far past the saturation of the metric.
+    defaults();
+    shift_unsent   = 0;
+    shift_waiting  = 0;
+    shift_missing  = 0;
+    shift_remote   = 0;
+    cap_value      = 300;
+    req_permille   = 300;
+    stall_permille = 1000;
+    count_before   = n_metric_sat;
+    repeat (600) @(posedge clk);
+    if ((unsent < 100) || (w_next < 50) || (n_metric_sat == count_before)
+        || (cong_if.metric != 8'd255)) begin
+      fail($sformatf(
+           "stalled output: %0d unsent, %0d waiting, metric %0d", unsent, w_next, cong_if.metric));
+    end
+    shift_unsent   = 2;
+    shift_waiting  = 3;
+    stall_permille = 0;
+    drain("stalled output");
+    $display(
+        "check metric           : %0d cycles exact (%0d skipped), %0d saturated, terms U %0d W %0d M %0d F %0d",
+        n_metric_checks, n_metric_skipped, n_metric_sat, n_term_u, n_term_w, n_term_m, n_term_f);
+
+    // ------------------------------------------------------------------------
+    // Field on count-0 messages
+    // ------------------------------------------------------------------------
+    defaults();
+    crret_permille = 0;
+    field_permille = 0;
+    zero_permille  = 0;
+    interval_value = 0;
+    repeat (10) @(posedge clk);
+    count_before = n_zero_msgs;
+    field_value  = (field_value + 7) % 16;
+    repeat (4) @(posedge clk);
+    if ((n_zero_msgs != count_before + 1) || (zero_field != field_value)) begin
+      fail(
+          $sformatf(
+          "interval 0: %0d count-0 messages for one change of the field", n_zero_msgs - count_before
+          ));
+    end
+
+    interval_value = 40;
+    repeat (50) @(posedge clk);
+    count_before = n_zero_msgs;
+    zero_gap_min = 1 << 20;
+    for (int k = 0; k < 80; k++) begin
+      field_value = (field_value % 15) + 1;
+      repeat (7) @(posedge clk);
+    end
+    if ((zero_gap_min < 40) || (n_zero_msgs - count_before < 10)) begin
+      fail($sformatf(
+           "interval 40: %0d count-0 messages, closest %0d cycles apart",
+           n_zero_msgs - count_before,
+           zero_gap_min
+           ));
+    end
+    $display("check field interval   : %0d count-0 messages at interval 40, closest %0d apart",
+             n_zero_msgs - count_before, zero_gap_min);
+
+    // Credit messages carry the field, and no count-0 message goes out
+    // while they keep coming or while the link is down.
+    interval_value = 0;
+    crret_permille = 1000;
+    count_before   = n_zero_msgs;
+    for (int k = 0; k < 20; k++) begin
+      field_value = (field_value % 15) + 1;
+      repeat (5) @(posedge clk);
+    end
+    crret_permille = 0;
+    if ((n_zero_msgs != count_before) || (n_zero_deferred == 0)) begin
+      fail("count-0 message beside credit messages");
+    end
+    link(1'b0);
+    field_value = (field_value % 15) + 1;
+    repeat (20) @(posedge clk);
+    if ((n_zero_msgs != count_before) || (n_zero_down == 0)) begin
+      fail("count-0 message while the link is down");
+    end
+    link(1'b1);
+    wait_advertised();
+    if ((n_zero_msgs == count_before) || (zero_field != field_value)) begin
+      fail("field not sent after the link came up");
+    end
+    $display(
+        "check field messages   : %0d count-0, %0d carrying a field, %0d held by the interval, %0d behind credits",
+        n_zero_msgs, n_field_msgs, n_zero_wait, n_zero_deferred);
+
+    // ------------------------------------------------------------------------
     // Final traffic and totals
     // ------------------------------------------------------------------------
     defaults();
@@ -1522,6 +1863,11 @@ module tb_col;
 
     if (n_short == 0 || n_refund == 0) begin
       fail("no short packet refunded");
+    end
+    if ((n_metric_checks < 20000) || (n_metric_skipped * 10 > n_metric_checks) || (n_term_u == 0)
+        || (n_term_w == 0) || (n_term_m == 0) || (n_term_f == 0)) begin
+      fail($sformatf(
+           "metric compared in only %0d cycles, %0d skipped", n_metric_checks, n_metric_skipped));
     end
     if (n_discard_ev != n_discard_exp) begin
       fail($sformatf("%0d discard events for %0d discarded packets", n_discard_ev, n_discard_exp));

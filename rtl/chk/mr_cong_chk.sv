@@ -1,0 +1,146 @@
+// ============================================================================
+// mr_cong_chk.sv : metric copies, field and congestion-only messages
+// ============================================================================
+
+module mr_cong_chk
+  import mr_pkg::*;
+(
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic       [NUM_PORTS-1:0]                    out_cr_valid,
+    input logic       [NUM_PORTS-1:0][      VC_BITS-1:0] out_cr_vc,
+    input logic       [NUM_PORTS-1:0]                    out_cr_pool,
+    input logic       [NUM_PORTS-1:0][CR_COUNT_BITS-1:0] out_cr_count,
+    input logic       [NUM_PORTS-1:0][    CONG_BITS-1:0] out_cr_cong,
+          mr_cong_if                                     cong        [NUM_PORTS],
+          mr_crret_if                                    crret       [NUM_PORTS],
+          mr_cfg_if                                      cfg
+);
+
+  // A copy is two cycles behind the metric register, which is itself one
+  // cycle behind its terms, so an input sees a change four cycles after the
+  // event that changed a term.
+  localparam int COPY_LAG = 2;
+  localparam int GAP_BITS = TIMEOUT_BITS + 1;
+  localparam logic [GAP_BITS-1:0] GAP_MAX = '1;
+
+  // --------------------------------------------------------------------------
+  // Metrics and the expected field
+  // --------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0][METRIC_BITS-1:0] metric;
+  logic [NUM_PORTS-1:0]                  selected;
+  logic [NUM_PORTS-1:0]                  selected_q;
+  logic [CONG_BITS-1:0]                  field_now;
+  logic [   COPY_LAG:0]                  history_q;
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_metric
+    assign metric[o] = cong[o].metric;
+    assign selected[o] = cfg.cong_use_sel ? cfg.cong_sel[o]
+        : (mr_role_e'(cfg.roles[o]) == ROLE_GLOBAL);
+  end
+
+  always_comb begin
+    field_now = '0;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (selected_q[o] && (metric[o][METRIC_BITS-1-:CONG_BITS] > field_now)) begin
+        field_now = metric[o][METRIC_BITS-1-:CONG_BITS];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      selected_q <= '0;
+      history_q  <= '0;
+    end else begin
+      selected_q <= selected;
+      history_q  <= {history_q[COPY_LAG-1:0], 1'b1};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Per port
+  // --------------------------------------------------------------------------
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic                 port_up;
+    logic                 zero_msg;
+    logic                 up_prev_q;
+    logic [CONG_BITS-1:0] sent_q;
+    logic [CONG_BITS-1:0] sent_now;
+    logic [ GAP_BITS-1:0] gap_q;
+    logic [ GAP_BITS-1:0] elapsed;
+    logic                 due;
+
+    assign port_up  = crret[p].port_up;
+    assign zero_msg = out_cr_valid[p] && (out_cr_count[p] == '0);
+
+    // copies
+    a_metric_copy :
+    assert property (@(posedge clk) disable iff (!rst_n || !history_q[COPY_LAG])
+        cong[p].metrics == $past(
+        metric, COPY_LAG
+    ))
+    else $error("%m: metric copy of input %0d is not %0d cycles behind", p, COPY_LAG);
+
+    a_field :
+    assert property (@(posedge clk) disable iff (!rst_n || !history_q[COPY_LAG])
+        cong[p].field == $past(
+        field_now, COPY_LAG
+    ))
+    else $error("%m: field of port %0d is not the largest selected metric", p);
+
+    // Last field sent on the up port and cycles since the last message, as
+    // seen on out_cr, including a message that leaves in this cycle.
+    assign sent_now = !up_prev_q ? '0 : (out_cr_valid[p] ? out_cr_cong[p] : sent_q);
+    assign elapsed = out_cr_valid[p] ? GAP_BITS'(1) : ((gap_q == GAP_MAX) ? GAP_MAX : gap_q + 1'b1);
+    assign due = port_up && !crret[p].valid && (cong[p].field != sent_now)
+        && (elapsed >= GAP_BITS'(cfg.cong_interval));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        up_prev_q <= 1'b0;
+        sent_q    <= '0;
+        gap_q     <= GAP_MAX;
+      end else begin
+        up_prev_q <= port_up;
+        sent_q    <= sent_now;
+        gap_q     <= elapsed;
+      end
+    end
+
+    // messages
+    a_cr_field :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ##1 out_cr_valid[p] |-> out_cr_cong[p] == $past(
+        cong[p].field
+    ))
+    else $error("%m: credit message of port %0d without the field", p);
+
+    a_zero_format :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        zero_msg |-> (out_cr_vc[p] == '0) && (out_cr_pool[p] == POOL_RESERVE))
+    else $error("%m: count-0 message of port %0d not on VC 0 and pool 0", p);
+
+    a_zero_sent :
+    assert property (@(posedge clk) disable iff (!rst_n) due |=> zero_msg)
+    else $error("%m: changed field of port %0d not sent", p);
+
+    a_zero_cause :
+    assert property (@(posedge clk) disable iff (!rst_n) ##1 zero_msg |-> $past(due))
+    else $error("%m: count-0 message of port %0d without a change, or inside the interval", p);
+  end
+
+endmodule
+
+bind mr_top mr_cong_chk u_mr_cong_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .out_cr_valid(out_cr_valid),
+    .out_cr_vc   (out_cr_vc),
+    .out_cr_pool (out_cr_pool),
+    .out_cr_count(out_cr_count),
+    .out_cr_cong (out_cr_cong),
+    .cong        (cong_if),
+    .crret       (crret_if),
+    .cfg         (cfg_if[0])
+);

@@ -50,6 +50,10 @@ The following is built and tested in this release.
   granted and unsent flits, drop grants and an epoch across link drops. The
   allocator passes its own testbench, but the top-level credit and output
   link-down tests still fail (see the known issues).
+- Congestion metric of every output from its granted, waiting and missing
+  flits and the neighbor's field, carried to every input in two register
+  stages (four cycles from the event), and the congestion field on every
+  credit message with count-0 messages at the CONG_CTRL interval.
 - Deterministic minimal routing from two-bank group, switch and endpoint
   tables, port mask and port roles, VC level assignment with a rank check.
 - AXI4-Lite register block with table programming, bank swap, per-port
@@ -60,7 +64,7 @@ The following is built and tested in this release.
 | Document | Contents |
 |---|---|
 | doc/interface.rst | Ports, formats, credit protocol, routing rules, errors, registers |
-| doc/architecture.rst | Units, unit contracts, request and grant path, latency, storage |
+| doc/architecture.rst | Units, unit contracts, request and grant path, latency, storage, congestion metric |
 | doc/design_review.rst | Review findings and the tests that cover them |
 | doc/model_results.rst | Murphi models of the credit protocol and the allocation pipeline |
 | sw/include/mr_regs.h | Register header for software |
@@ -113,11 +117,11 @@ and in dv/known_failures.txt.
 
 | Item | Reason |
 |---|---|
-| Adaptive routing is not built | mr_adapt chooses the first usable minimal port. Valiant selection, costing, bias and hysteresis, progressive re-routing and denial (review R5, R11 and S2) are later work. |
-| Congestion broadcast is not built | mr_cong, the output metric, the congestion field (sent as 0) and count-0 credit messages (review R4 and R12) are later work. CNT_NONMIN and CNT_REVISED stay at 0. |
+| Adaptive routing is not built | mr_adapt chooses the first usable minimal port. Valiant selection, costing, bias and hysteresis, progressive re-routing and denial (review R5, R11 and S2) are later work. The metrics reach every input but no route uses them yet. CNT_NONMIN and CNT_REVISED stay at 0. |
+| No top-level congestion tests | The metric terms, weights, saturation, field and count-0 messages are tested in unit-col, and the broadcast and field are checked by assertions in every top-level test. No top-level test sets the congestion registers yet. |
 | Requirement figures not measured | Zero-load latency, uniform throughput and the hot-spot wait need the full-size model. A full-size Verilator build of mr_top with the checkers needs more than the machine's 24 GB. Hierarchical verilation of the tile logic fits in 3.3 GB, but the tile checker reaches into those blocks, which hierarchical mode does not allow. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
-| No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf next-pointer chase (512 to 1 mux in a one-cycle loop), the mr_col charge path into the mr_tx counters, and the mr_tile lone-start path. |
+| No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf next-pointer chase (512 to 1 mux in a one-cycle loop), the mr_col charge path into the mr_tx counters, the mr_tile lone-start path, and the one-stage sum of every lane of a column for the metric. |
 | One-flit packets run below link rate | A single flow of one-flit packets gets about half the link, because a lane is granted at most every four cycles (three cycles of blackout). The input window turns over at about 0.8 packets per cycle. Two-flit packets reach full rate. |
 | COL_BUF_FLITS is not sized by measurement | The column buffers hold 12 flits. The uniform throughput test must confirm this. |
 | Credit-return hang at the top level | top2-credit-cross and top2-credit-pool fail: with R = 2 and S = 0 at a neighbor, a packet never leaves after a reserve credit of another VC comes back. This is a hang and must be fixed before a release. |
