@@ -21,6 +21,10 @@ module mr_cong_chk
   // cycle behind its terms, so an input sees a change four cycles after the
   // event that changed a term.
   localparam int COPY_LAG = 2;
+
+  // The history of every value checked per port is kept in flops, because
+  // the simulator (Verilator 5.052) shares $past and |=> between the
+  // instances of a generate loop.
   localparam int GAP_BITS = TIMEOUT_BITS + 1;
   localparam logic [GAP_BITS-1:0] GAP_MAX = '1;
 
@@ -32,6 +36,8 @@ module mr_cong_chk
   logic [NUM_PORTS-1:0]                  selected_q;
   logic [CONG_BITS-1:0]                  field_now;
   logic [   COPY_LAG:0]                  history_q;
+  logic [NUM_PORTS-1:0][METRIC_BITS-1:0] metric_q   [COPY_LAG];
+  logic [CONG_BITS-1:0]                  field_q    [COPY_LAG];
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_metric
     assign metric[o] = cong[o].metric;
@@ -52,9 +58,19 @@ module mr_cong_chk
     if (!rst_n) begin
       selected_q <= '0;
       history_q  <= '0;
+      for (int k = 0; k < COPY_LAG; k++) begin
+        metric_q[k] <= '0;
+        field_q[k]  <= '0;
+      end
     end else begin
-      selected_q <= selected;
-      history_q  <= {history_q[COPY_LAG-1:0], 1'b1};
+      selected_q  <= selected;
+      history_q   <= {history_q[COPY_LAG-1:0], 1'b1};
+      metric_q[0] <= metric;
+      field_q[0]  <= field_now;
+      for (int k = 1; k < COPY_LAG; k++) begin
+        metric_q[k] <= metric_q[k-1];
+        field_q[k]  <= field_q[k-1];
+      end
     end
   end
 
@@ -70,6 +86,8 @@ module mr_cong_chk
     logic [ GAP_BITS-1:0] gap_q;
     logic [ GAP_BITS-1:0] elapsed;
     logic                 due;
+    logic                 due_q;
+    logic [CONG_BITS-1:0] field_prev_q;
 
     assign port_up  = crret[p].port_up;
     assign zero_msg = out_cr_valid[p] && (out_cr_count[p] == '0);
@@ -77,16 +95,12 @@ module mr_cong_chk
     // copies
     a_metric_copy :
     assert property (@(posedge clk) disable iff (!rst_n || !history_q[COPY_LAG])
-        cong[p].metrics == $past(
-        metric, COPY_LAG
-    ))
+        cong[p].metrics == metric_q[COPY_LAG-1])
     else $error("%m: metric copy of input %0d is not %0d cycles behind", p, COPY_LAG);
 
     a_field :
     assert property (@(posedge clk) disable iff (!rst_n || !history_q[COPY_LAG])
-        cong[p].field == $past(
-        field_now, COPY_LAG
-    ))
+        cong[p].field == field_q[COPY_LAG-1])
     else $error("%m: field of port %0d is not the largest selected metric", p);
 
     // Last field sent on the up port and cycles since the last message, as
@@ -98,22 +112,24 @@ module mr_cong_chk
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        up_prev_q <= 1'b0;
-        sent_q    <= '0;
-        gap_q     <= GAP_MAX;
+        up_prev_q    <= 1'b0;
+        sent_q       <= '0;
+        gap_q        <= GAP_MAX;
+        due_q        <= 1'b0;
+        field_prev_q <= '0;
       end else begin
-        up_prev_q <= port_up;
-        sent_q    <= sent_now;
-        gap_q     <= elapsed;
+        up_prev_q    <= port_up;
+        sent_q       <= sent_now;
+        gap_q        <= elapsed;
+        due_q        <= due;
+        field_prev_q <= cong[p].field;
       end
     end
 
     // messages
     a_cr_field :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ##1 out_cr_valid[p] |-> out_cr_cong[p] == $past(
-        cong[p].field
-    ))
+        out_cr_valid[p] |-> out_cr_cong[p] == field_prev_q)
     else $error("%m: credit message of port %0d without the field", p);
 
     a_zero_format :
@@ -122,11 +138,11 @@ module mr_cong_chk
     else $error("%m: count-0 message of port %0d not on VC 0 and pool 0", p);
 
     a_zero_sent :
-    assert property (@(posedge clk) disable iff (!rst_n) due |=> zero_msg)
+    assert property (@(posedge clk) disable iff (!rst_n) due_q |-> zero_msg)
     else $error("%m: changed field of port %0d not sent", p);
 
     a_zero_cause :
-    assert property (@(posedge clk) disable iff (!rst_n) ##1 zero_msg |-> $past(due))
+    assert property (@(posedge clk) disable iff (!rst_n) zero_msg |-> due_q)
     else $error("%m: count-0 message of port %0d without a change, or inside the interval", p);
   end
 
