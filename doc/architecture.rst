@@ -21,9 +21,11 @@ mr_rx     64     Intake, per-VC packet tracking, head and length checks,
                  pool check, truncation, receive credit accounting, link
                  state and link_reset
 mr_route  64     Two-bank group, switch and endpoint tables, port mask,
-                 bank swap
-mr_adapt  64     Routing phase and port choice
-mr_vcsel  64     Output VC level, rank check
+                 bank swap, Valiant draws and prefetch
+mr_adapt  64     Port choice, costing of minimal and Valiant candidates,
+                 hysteresis
+mr_vcsel  64     Output VC level of the route and its alternate, rank
+                 check, routing statistics
 mr_ibuf   64     Flit RAM, linked lists, descriptors, request window,
                  request issue, grant intake, dispatch, slot release
 mr_tile   64     Request slots and lanes, grant return, row buffers,
@@ -94,9 +96,11 @@ been read for dispatch or when its packet is dropped.
 mr_rx presents every head that it writes to mr_ibuf, in the same cycle as the
 write. The route pipeline (mr_route, mr_adapt, mr_vcsel) takes one head per
 cycle, never stalls, and delivers exactly one result per head, in head order,
-three cycles after the request. mr_ibuf pairs results with heads through a
-FIFO of head slots. The result carries the input VC so that the pairing can be
-checked by an assertion.
+four cycles after the request. mr_ibuf pairs results with heads through a
+FIFO of four head slots, which is exactly enough because a slot is read in
+the cycle its result arrives and written again only at the end of that
+cycle. The result carries the input VC so that the pairing can be checked by
+an assertion. Section 8 describes the pipeline.
 
 2.3 Row bus and requests (mr_row_if)
 ------------------------------------
@@ -262,7 +266,7 @@ to the cycle its result is on the unit's output, is listed below.
 Step                                                  Cycles
 ====================================================  ======
 mr_rx intake and head checks                          1
-Route pipeline (mr_route, mr_adapt, mr_vcsel)         3
+Route pipeline (mr_route, mr_adapt, mr_vcsel)         4
 mr_ibuf result to request                             2
 mr_tile request to lane                               2
 mr_col lane to grant                                  2
@@ -271,7 +275,7 @@ mr_ibuf grant to first flit on the row bus            2
 mr_tile row buffer to column channel                  2
 mr_col column buffer to mr_out_if                     2
 mr_tx output register                                 1
-Total                                                 18
+Total                                                 19
 ====================================================  ======
 
 The requirement is 24 cycles. Each arbiter that cannot close a full age
@@ -324,6 +328,8 @@ Packet descriptors      port      Flops, indexed by head slot
 Group table             port      mr_ram_1r1w, 1024 x 18 (two banks)
 Switch, endpoint        port      Flops, two banks
 tables
+Valiant slots           port      Flops, two of group, entry and bank
+Hysteresis bits         port      Flops, one per output port
 Request slots           tile      Flops, two requests per (input, output, VC)
 Row buffers             tile      Flops, one FIFO per (input, class)
 Column buffers          output    Flops, one FIFO per (tile row, class)
@@ -331,3 +337,126 @@ Column buffers          output    Flops, one FIFO per (tile row, class)
 
 mr_ram_1r1w has a registered read. A read of the address that is written in
 the same cycle returns undefined data on the macros, so no unit does it.
+
+8 Route pipeline
+================
+
+8.1 Stages
+----------
+
+The route pipeline has four stages, each one cycle, listed below. Every
+head passes all four whether it is adaptive or not, so the latency is fixed.
+
+=====  ========  ==========================================================
+Stage  Unit      Work
+=====  ========  ==========================================================
+R      mr_route  Phase, adaptive test, group table read of the target
+                 group, switch and endpoint table read, Valiant candidates
+                 taken from the slots with their usable port
+A1     mr_adapt  Usable minimal ports, metrics of all four candidate
+                 ports, minimal costs and the cheaper minimal port, Valiant
+                 costs with the bias
+A2     mr_adapt  Best Valiant candidate, hysteresis update, choice of
+                 route, alternate
+V      mr_vcsel  Output level and rank of the route and of the alternate,
+                 drop, routing strobes
+=====  ========  ==========================================================
+
+A head is adaptive at the source switch when it arrives on an endpoint input
+and is minimal, and at the first local hop when it arrives on a local input
+at level 0 and is minimal and not revised. In both cases dst_group must not
+be G, the head must not be ordered and GROUP_COUNT must be 3 or more. A head
+from an endpoint that is already nonminimal keeps the route it names, as in
+section 5.2 of the interface specification. Every other head takes the
+first usable port of its table entry.
+
+Costs are metric times hop count, formed by shift and add from the 2-bit hop
+count of the entry (3 bits for a Valiant candidate), so no multiplier is
+used. Costs are 12 bits wide, because a Valiant cost reaches 255 x 6 + 1023.
+Both minimal ports share the hop count, so stage A1 compares their metrics
+rather than their costs. Stage A2 compares the minimal cost with both
+Valiant costs at once and takes the results of the best one afterwards,
+which keeps the comparison with ADAPT_HYST off the path of the choice.
+
+An adaptive head with no usable minimal port is dropped as unroutable even
+when it has a Valiant candidate, because it has no hysteresis bit to consult.
+
+8.2 Valiant draws and prefetch
+------------------------------
+
+Each input has a 16-bit Galois LFSR (x^16 + x^14 + x^13 + x^11 + 1) that
+advances sixteen steps every cycle, so that draws in successive cycles are
+not shifted copies of each other. LFSR_SEED is loaded on every write and in
+the first cycle after reset. A seed of 0 loads as 1, since the all-zero state
+never leaves.
+
+A draw is scaled to the groups other than G by multiplication and then
+steps over G, in two registered steps:
+
+``I = (lfsr * (GROUP_COUNT - 1)) >> 16``, then ``I = I + 1`` when ``I >= G``.
+
+A draw is valid when GROUP_COUNT is 3 or more and I is below both
+GROUP_COUNT and 512. A new draw is ready every cycle.
+
+The input keeps two Valiant slots, each holding a group, its group table
+entry and the bank the entry was read from. A slot is fetched in a cycle in
+which no head is in stage R, so a prefetch never collides with a head's
+table read. A fetch takes the valid draw only when it differs from the group
+of the other slot and from a fetch in flight for it, so the two slots are
+always distinct. The table data replaces the slot one cycle later, and the
+old contents stay usable until then. A slot is fetched again when it is
+empty, when its bank is not the selected bank, when its group has become G
+or reached GROUP_COUNT, or after a head has costed it. Empty and stale slots
+go first.
+
+At a head, a slot is a candidate when it is valid, its bank is the bank of
+the head, and its group is neither dst_group, G nor beyond GROUP_COUNT. Its
+port is port0 of the entry when usable, otherwise port1. A slot without a
+usable port is no candidate but still counts as costed, so it is replaced.
+
+8.3 Bank swap
+-------------
+
+A head reads every table and takes its slots in stage R only, so the input
+still takes a new bank on the next edge, as before. Fetches always read the
+selected bank (BANK_CTRL), which software never writes and which the next
+head will use. A slot is used only when its bank tag equals the head's bank,
+so no packet mixes banks. A slot whose bank is neither in use by the input
+nor selected is emptied, because software may then write that bank.
+
+The pipeline cannot wait for the slots to be refilled around a swap. mr_rx
+cannot hold a head, because the input link has no backpressure and the head
+is written into mr_ibuf in the cycle it is presented. The pipeline therefore
+keeps its fixed latency, and heads that arrive in back-to-back cycles after a
+swap are costed without Valiant candidates until two free cycles have
+refilled both slots from the new bank.
+
+8.4 Hysteresis
+--------------
+
+Each input holds one hysteresis bit per output port in flops, cleared by
+reset. Stage A2 reads the bit of the best minimal port, sets it when the
+minimal cost exceeds the best Valiant cost by more than ADAPT_HYST, clears it
+when the Valiant cost exceeds the minimal cost by more than ADAPT_HYST, and
+writes it back at the end of the cycle. The packet goes Valiant when the
+updated bit is set. The bit is updated only when the head has both a minimal
+and a Valiant candidate. Back-to-back heads need no forwarding, because the
+read and the write are in the same stage.
+
+8.5 Route state, alternate and statistics
+-----------------------------------------
+
+A packet that goes Valiant leaves with nonminimal set and inter_group set to
+its intermediate group, and at the first local hop with revised set, so that
+mr_vcsel gives it L1 on a local port or G0 on a global port. An adaptive
+packet that stays minimal carries its best Valiant candidate as alternate
+(has_alt, alt_port, alt_vc and alt_inter_group of mr_route_t). The
+alternate's VC is the level that the Valiant route would take at this
+switch. An alternate whose port role or rank would make it unroutable, or
+whose packet is dropped, is not kept. Taking the alternate at the first local
+hop makes the packet revised, which follows from the input role.
+
+mr_vcsel raises rt_nonmin for every packet routed Valiant here that is not
+dropped, and rt_revised for those of them at the first local hop. A bound
+checker (mr_vcsel_chk) asserts that the output rank of every routed packet,
+and of every alternate, is above its input rank.

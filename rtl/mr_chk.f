@@ -4,6 +4,7 @@
 
 rtl/chk/mr_rx_chk.sv
 rtl/chk/mr_route_chk.sv
+rtl/chk/mr_vcsel_chk.sv
 rtl/chk/mr_col_chk.sv
 rtl/chk/mr_tx_chk.sv
 rtl/chk/mr_csr_chk.sv

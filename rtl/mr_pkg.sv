@@ -63,8 +63,14 @@ package mr_pkg;
   // Congestion metric and adaptive routing
   // --------------------------------------------------------------------------
   localparam int METRIC_BITS = 8;
-  localparam int COST_BITS = 11;
   localparam int BIAS_BITS = 10;
+  localparam int HOPS_BITS = 2;
+  localparam int VALIANT_HOPS_BITS = HOPS_BITS + 1;
+  localparam int VALIANT_CANDIDATES = 2;
+  localparam int MIN_ADAPT_GROUPS = 3;
+
+  // A Valiant cost reaches 255 x 6 + 1023.
+  localparam int COST_BITS = 12;
   localparam int SHIFT_BITS = 3;
   localparam int LFSR_BITS = 16;
   localparam int TIMEOUT_BITS = 16;
@@ -152,6 +158,7 @@ package mr_pkg;
     logic                  has_alt;
     logic [PORT_BITS-1:0]  alt_port;
     logic [VC_BITS-1:0]    alt_vc;
+    logic [GROUP_BITS-1:0] alt_inter_group;
     logic [VC_BITS-1:0]    in_vc;
   } mr_route_t;
 
@@ -260,7 +267,7 @@ package mr_pkg;
   } mr_tbl_e;
 
   typedef struct packed {
-    logic [1:0]           hops;
+    logic [HOPS_BITS-1:0] hops;
     logic                 valid1;
     logic                 reserved1;
     logic [PORT_BITS-1:0] port1;
@@ -291,6 +298,16 @@ package mr_pkg;
 
   function automatic logic port_exists(input logic [PORT_BITS-1:0] port);
     return (32'(port) < NUM_PORTS);
+  endfunction
+
+  // A port is usable when its entry is valid, the port exists on this array,
+  // it is not masked and its role is not off.
+  function automatic logic port_usable(input logic valid, input logic [PORT_BITS-1:0] port,
+                                       input logic [NUM_PORTS-1:0] mask,
+                                       input logic [NUM_PORTS-1:0][1:0] roles);
+    logic [PORT_IDX_BITS-1:0] index;
+    index = port[PORT_IDX_BITS-1:0];
+    return valid && port_exists(port) && !mask[index] && (mr_role_e'(roles[index]) != ROLE_OFF);
   endfunction
 
 endpackage

@@ -115,11 +115,12 @@ module mr_top
 
     // route pipeline
     mr_route u_route (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .rtreq(rtreq_if[p]),
-        .cand (rtcand_if[p]),
-        .cfg  (cfg_if[p])
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .port_id(PORT_IDX_BITS'(p)),
+        .rtreq  (rtreq_if[p]),
+        .cand   (rtcand_if[p]),
+        .cfg    (cfg_if[p])
     );
 
     mr_adapt u_adapt (
@@ -136,7 +137,8 @@ module mr_top
         .clk(clk),
         .rst_n(rst_n),
         .sel(rtsel_if[p]),
-        .rtres(rtres_if[p])
+        .rtres(rtres_if[p]),
+        .cfg(cfg_if[p])
     );
 
     // input buffer

@@ -2,13 +2,14 @@
 // mr_route_chk.sv : route pipeline stage order and table assertions
 // ============================================================================
 
-// One instance is bound to each stage of the route pipeline. Every stage
-// takes one head per cycle and hands it on one cycle later, so together the
-// three give one result per request, in order, three cycles after it.
+// One instance is bound to each unit of the route pipeline. Every unit takes
+// one head per cycle and hands it on LATENCY cycles later, so together they
+// give one result per request, in order, four cycles after it.
 module mr_route_chk
   import mr_pkg::*;
 #(
-    parameter int ADDR_BITS = 1
+    parameter int ADDR_BITS = 1,
+    parameter int LATENCY   = 1
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -47,15 +48,15 @@ module mr_route_chk
   end
 
   a_one_result :
-  assert property (in_valid |=> out_valid && out_vc == $past(in_vc))
-  else $error("head on vc %0d lost or reordered in the stage", $past(in_vc));
+  assert property (in_valid |-> ##LATENCY out_valid && out_vc == $past(in_vc, LATENCY))
+  else $error("head on vc %0d lost or reordered in the stage", $past(in_vc, LATENCY));
 
   a_no_extra :
-  assert property (!in_valid |=> !out_valid)
+  assert property (!in_valid |-> ##LATENCY !out_valid)
   else $error("stage result without a request");
 
   a_count :
-  assert property (out_count_q == in_count_q || out_count_q + 1 == in_count_q)
+  assert property (out_count_q <= in_count_q && out_count_q + LATENCY >= in_count_q)
   else $error("stage counts %0d requests and %0d results", in_count_q, out_count_q);
 
   // --------------------------------------------------------------------------
@@ -89,7 +90,9 @@ bind mr_route mr_route_chk #(
     .bank_active (cfg.active_bank)
 );
 
-bind mr_adapt mr_route_chk u_route_chk (
+bind mr_adapt mr_route_chk #(
+    .LATENCY(2)
+) u_route_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .in_valid    (cand.valid),

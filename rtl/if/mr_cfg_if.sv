@@ -121,12 +121,12 @@ interface mr_cfg_if;
       input tbl_wr_index,
       input tbl_wr_data,
       input tbl_bank,
-      output active_bank,
-      output rt_nonmin,
-      output rt_revised
+      output active_bank
   );
 
   modport adapt(input adapt_bias, input adapt_hyst);
+
+  modport vcsel(output rt_nonmin, output rt_revised);
 
   modport ibuf(output ibuf_ev);
 

@@ -5,31 +5,40 @@
 interface mr_rtcand_if;
   import mr_pkg::*;
 
-  logic                                  valid;
-  logic            [   VC_BITS-1:0]      in_vc;
+  logic                                                     valid;
+  logic            [           VC_BITS-1:0]                 in_vc;
 
   // head fields passed on
-  logic                                  cls;
-  logic                                  nonminimal;
-  logic            [GROUP_BITS-1:0]      inter_group;
-  logic                                  revised;
+  logic                                                     cls;
+  logic                                                     nonminimal;
+  logic            [        GROUP_BITS-1:0]                 inter_group;
+  logic                                                     revised;
 
   // routing case, none set is the source phase
-  logic                                  eject;
-  logic                                  dest;
-  logic                                  inter;
+  logic                                                     eject;
+  logic                                                     dest;
+  logic                                                     inter;
+
+  // adaptive head, at the source switch or at the first local hop
+  logic                                                     adaptive;
+  logic                                                     first_hop;
 
   // table entries of this head
-  // Hop counts are carried for the adaptive costing.
   /* verilator lint_off UNUSEDSIGNAL */
-  mr_group_entry_t                       group_entry;
+  mr_group_entry_t                                          group_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  mr_port_entry_t                        switch_entry;
-  mr_port_entry_t                        endpoint_entry;
+  mr_port_entry_t                                           switch_entry;
+  mr_port_entry_t                                           endpoint_entry;
+
+  // Valiant candidates, each with the port and hop count of its group entry
+  logic            [VALIANT_CANDIDATES-1:0]                 valiant_valid;
+  logic            [VALIANT_CANDIDATES-1:0][GROUP_BITS-1:0] valiant_group;
+  logic            [VALIANT_CANDIDATES-1:0][ PORT_BITS-1:0] valiant_port;
+  logic            [VALIANT_CANDIDATES-1:0][ HOPS_BITS-1:0] valiant_hops;
 
   // switch configuration
-  logic            [ NUM_PORTS-1:0][1:0] roles;
-  logic            [ NUM_PORTS-1:0]      port_mask;
+  logic            [         NUM_PORTS-1:0][           1:0] roles;
+  logic            [         NUM_PORTS-1:0]                 port_mask;
 
   modport route(
       output valid,
@@ -41,9 +50,15 @@ interface mr_rtcand_if;
       output eject,
       output dest,
       output inter,
+      output adaptive,
+      output first_hop,
       output group_entry,
       output switch_entry,
       output endpoint_entry,
+      output valiant_valid,
+      output valiant_group,
+      output valiant_port,
+      output valiant_hops,
       output roles,
       output port_mask
   );
@@ -58,9 +73,15 @@ interface mr_rtcand_if;
       input eject,
       input dest,
       input inter,
+      input adaptive,
+      input first_hop,
       input group_entry,
       input switch_entry,
       input endpoint_entry,
+      input valiant_valid,
+      input valiant_group,
+      input valiant_port,
+      input valiant_hops,
       input roles,
       input port_mask
   );

@@ -8,7 +8,7 @@ interface mr_rtsel_if;
   logic                       valid;
   logic [   VC_BITS-1:0]      in_vc;
 
-  // head fields passed on
+  // routing state after this switch
   logic                       cls;
   logic                       nonminimal;
   logic [GROUP_BITS-1:0]      inter_group;
@@ -22,6 +22,15 @@ interface mr_rtsel_if;
   // chosen port, routable clear when no candidate is usable
   logic                       routable;
   logic [ PORT_BITS-1:0]      port;
+
+  // routed Valiant here, and whether this is the first local hop
+  logic                       valiant;
+  logic                       first_hop;
+
+  // best Valiant candidate of a packet that stayed minimal
+  logic                       has_alt;
+  logic [ PORT_BITS-1:0]      alt_port;
+  logic [GROUP_BITS-1:0]      alt_inter_group;
 
   // switch configuration
   logic [ NUM_PORTS-1:0][1:0] roles;
@@ -38,6 +47,11 @@ interface mr_rtsel_if;
       output inter,
       output routable,
       output port,
+      output valiant,
+      output first_hop,
+      output has_alt,
+      output alt_port,
+      output alt_inter_group,
       output roles
   );
 
@@ -53,6 +67,11 @@ interface mr_rtsel_if;
       input inter,
       input routable,
       input port,
+      input valiant,
+      input first_hop,
+      input has_alt,
+      input alt_port,
+      input alt_inter_group,
       input roles
   );
 endinterface

@@ -14,7 +14,7 @@ verilator --binary --timing --assert --x-initial unique --x-assign unique \
   -f rtl/mr_if.f \
   rtl/mr_rx_credit.sv rtl/mr_rx_event.sv rtl/mr_rx.sv \
   rtl/mr_route.sv rtl/mr_adapt.sv rtl/mr_vcsel.sv \
-  rtl/chk/mr_rx_chk.sv rtl/chk/mr_route_chk.sv \
+  rtl/chk/mr_rx_chk.sv rtl/chk/mr_route_chk.sv rtl/chk/mr_vcsel_chk.sv \
   dv/unit/rx/tb_rx.sv
 
 "$build/tb_rx" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed"

@@ -15,6 +15,8 @@ module tb_rx;
   localparam logic [GROUP_BITS-1:0] MY_GROUP = 9'd5;
   localparam logic [SWITCH_BITS-1:0] MY_SWITCH = 5'd3;
   localparam int GROUPS = 8;
+  localparam int ROUTE_LATENCY = 4;
+  localparam int SLOTS = VALIANT_CANDIDATES;
 
   // rank order used by the expectation, lowest first
   localparam int R_INJECT = 0;
@@ -59,7 +61,16 @@ module tb_rx;
   typedef struct {
     mr_route_t route;
     longint    due;
+    bit        nonmin;
+    bit        revised;
   } route_exp_t;
+
+  typedef struct {
+    mr_head_t           head;
+    logic [VC_BITS-1:0] vc;
+    bit                 bank;
+    mr_route_t          minimal;
+  } head_rec_t;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -83,6 +94,7 @@ module tb_rx;
   mr_cfg_if cfg ();
   mr_rtcand_if cand ();
   mr_rtsel_if sel ();
+  mr_cong_if cong ();
 
   initial begin
     clk = 1'b0;
@@ -109,17 +121,20 @@ module tb_rx;
   );
 
   mr_route u_route (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .rtreq(rtreq.route),
-      .cand (cand.route),
-      .cfg  (cfg.route)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .port_id(PORT_IDX_BITS'(DUT_PORT)),
+      .rtreq  (rtreq.route),
+      .cand   (cand.route),
+      .cfg    (cfg.route)
   );
 
   mr_adapt u_adapt (
       .clk  (clk),
       .rst_n(rst_n),
       .cand (cand.adapt),
+      .cong (cong.adapt),
+      .cfg  (cfg.adapt),
       .sel  (sel.adapt)
   );
 
@@ -127,8 +142,9 @@ module tb_rx;
       .clk    (clk),
       .rst_n  (rst_n),
       .port_id(PORT_IDX_BITS'(DUT_PORT)),
-      .sel  (sel.vcsel),
-      .rtres(rtres.vcsel)
+      .sel    (sel.vcsel),
+      .rtres  (rtres.vcsel),
+      .cfg    (cfg.vcsel)
   );
 
   // --------------------------------------------------------------------------
@@ -160,37 +176,37 @@ module tb_rx;
     int                       index;
     logic [TBL_DATA_BITS-1:0] data;
   } table_write_t;
-  table_write_t table_writes                         [        $];
+  table_write_t table_writes                         [            $];
 
   // reference intake model
-  ref_state_e   ref_state                            [  NUM_VCS];
-  int           ref_count                            [  NUM_VCS];
-  int           ref_length                           [  NUM_VCS];
-  bit           ref_err                              [  NUM_VCS];
-  bit           ref_logged                           [  NUM_VCS];
-  longint       ref_last                             [  NUM_VCS];
-  packet_rec    exp_open                             [  NUM_VCS];
-  packet_rec    exp_done                             [  NUM_VCS] [      $];
-  packet_rec    obs_open                             [  NUM_VCS];
-  int           exp_ev                               [NUM_CODES] [NUM_VCS];
-  int           ev_total                             [NUM_CODES];
-  int           obs_ev                               [NUM_CODES] [NUM_VCS];
+  ref_state_e   ref_state                            [      NUM_VCS];
+  int           ref_count                            [      NUM_VCS];
+  int           ref_length                           [      NUM_VCS];
+  bit           ref_err                              [      NUM_VCS];
+  bit           ref_logged                           [      NUM_VCS];
+  longint       ref_last                             [      NUM_VCS];
+  packet_rec    exp_open                             [      NUM_VCS];
+  packet_rec    exp_done                             [      NUM_VCS] [      $];
+  packet_rec    obs_open                             [      NUM_VCS];
+  int           exp_ev                               [    NUM_CODES] [NUM_VCS];
+  int           ev_total                             [    NUM_CODES];
+  int           obs_ev                               [    NUM_CODES] [NUM_VCS];
   int           packets_checked;
   int           flits_checked;
 
   // credit model
-  int           credits                              [NUM_POOLS];
-  int           reserved                             [NUM_POOLS];
-  int           occupancy                            [NUM_POOLS];
-  int           owed                                 [NUM_POOLS];
-  int           handed                               [NUM_POOLS];
+  int           credits                              [    NUM_POOLS];
+  int           reserved                             [    NUM_POOLS];
+  int           occupancy                            [    NUM_POOLS];
+  int           owed                                 [    NUM_POOLS];
+  int           handed                               [    NUM_POOLS];
   int           total_occ;
   bit           port_up_prev;
 
   // frees
-  longint       free_due                             [        $];
-  int           free_vc                              [        $];
-  bit           free_pool                            [        $];
+  longint       free_due                             [            $];
+  int           free_vc                              [            $];
+  bit           free_pool                            [            $];
 
   // link model
   int           link_model;  // 0 reset, 1 down, 2 up
@@ -200,16 +216,22 @@ module tb_rx;
   bit           exp_link_reset;
 
   // route model
-  route_exp_t   route_q                              [        $];
-  mr_route_t    route_log                            [        $];
+  head_rec_t    head_q                               [            $];
+  route_exp_t   route_q                              [            $];
+  int           offer_log                            [            $];
+  bit           hyst_bit                             [    NUM_PORTS];
+  int           metric_every;
+  bit           seen_group                           [GROUP_ENTRIES];
+  int           cover_adapt                          [           16];
+  mr_route_t    route_log                            [            $];
   int           routes_checked;
   bit           bank_prev;
   bit           tbl_bank_prev;
   bit           rtreq_prev;
 
   // coverage of the cases the checks depend on
-  int           cover_drop                           [        4];
-  int           cover_level                          [        4] [      4];
+  int           cover_drop                           [            4];
+  int           cover_level                          [            4] [      4];
   int           cover_hold;
   int           cover_inband;
   int           cover_trunc_now;
@@ -219,8 +241,8 @@ module tb_rx;
   int           cover_buf_full;
 
   // random sender
-  flit_t        send_flits                           [  NUM_VCS] [      $];
-  bit           send_pool                            [  NUM_VCS];
+  flit_t        send_flits                           [      NUM_VCS] [      $];
+  bit           send_pool                            [      NUM_VCS];
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -319,7 +341,9 @@ module tb_rx;
     return R_EJECT;
   endfunction
 
-  function automatic mr_route_t expect_route(mr_head_t h, logic [VC_BITS-1:0] vc, bit bank);
+  // A port given in force_port replaces the port of the table rule.
+  function automatic mr_route_t expect_route(mr_head_t h, logic [VC_BITS-1:0] vc, bit bank,
+                                             int force_port = -1);
     mr_route_t                     r;
     phase_e                        phase;
     int                            target;
@@ -338,14 +362,14 @@ module tb_rx;
     r.inter_group = h.inter_group;
     r.revised     = h.revised;
     c1            = '0;
-    if (h.dst_group == MY_GROUP && h.dst_switch == MY_SWITCH) begin
+    if (h.dst_group == cfg.my_group && h.dst_switch == cfg.my_switch) begin
       phase = PH_EJECT;
       c0    = endpoint_table[bank][h.dst_endpoint];
-    end else if (h.dst_group == MY_GROUP) begin
+    end else if (h.dst_group == cfg.my_group) begin
       phase = PH_DEST;
       c0    = switch_table[bank][h.dst_switch];
     end else begin
-      if (h.nonminimal && h.inter_group == MY_GROUP) begin
+      if (h.nonminimal && h.inter_group == cfg.my_group) begin
         phase  = PH_INTER;
         target = int'(h.dst_group);
       end else begin
@@ -357,7 +381,8 @@ module tb_rx;
       c1 = {entry[15], entry[13:8]};
     end
 
-    if (usable(c0)) port = int'(c0[5:0]);
+    if (force_port >= 0) port = force_port;
+    else if (usable(c0)) port = int'(c0[5:0]);
     else if (usable(c1)) port = int'(c1[5:0]);
     else begin
       r.drop = DROP_UNROUTABLE;
@@ -411,6 +436,175 @@ module tb_rx;
       r.drop = DROP_NONE;
     end
     return r;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Adaptive expectation
+  // --------------------------------------------------------------------------
+  // Valiant draws are free, so the testbench takes the offered groups from the
+  // candidate interface, checks each against the rules of a legal draw and
+  // its group table entry, and predicts the choice from there.
+  function automatic bit is_first_hop(mr_head_t h, logic [VC_BITS-1:0] vc);
+    return role_of(DUT_PORT) == 1 && vc[1:0] == 2'd0 && !h.nonminimal && !h.revised;
+  endfunction
+
+  function automatic bit is_adaptive(mr_head_t h, logic [VC_BITS-1:0] vc);
+    bit at_source;
+    at_source = role_of(DUT_PORT) == 0 && !h.nonminimal;
+    return (at_source || is_first_hop(
+        h, vc
+    )) && h.dst_group != cfg.my_group && !h.ordered && int'(cfg.group_count) >= 3;
+  endfunction
+
+  function automatic mr_head_t valiant_head(mr_head_t h, int group, bit first_hop);
+    mr_head_t v;
+    v             = h;
+    v.nonminimal  = 1'b1;
+    v.inter_group = GROUP_BITS'(group);
+    v.revised     = h.revised || first_hop;
+    return v;
+  endfunction
+
+  function automatic int table_port(logic [TBL_DATA_BITS-1:0] entry);
+    if (usable({entry[7], entry[5:0]})) return int'(entry[5:0]);
+    if (usable({entry[15], entry[13:8]})) return int'(entry[13:8]);
+    return -1;
+  endfunction
+
+  // Runs in the cycle the candidates of the oldest head are on the candidate
+  // interface, after the metrics of that cycle are applied.
+  function automatic void predict_route();
+    head_rec_t                      p;
+    route_exp_t                     e;
+    mr_head_t                       h;
+    bit                             adaptive;
+    bit                             first_hop;
+    logic       [TBL_DATA_BITS-1:0] entry;
+    int                             port0;
+    int                             port1;
+    int                             hops;
+    int                             cost0;
+    int                             cost1;
+    int                             min_port;
+    int                             min_cost;
+    int                             offered;
+    bit                             offer     [SLOTS];
+    int                             group     [SLOTS];
+    int                             port      [SLOTS];
+    int                             cost      [SLOTS];
+    int                             best;
+    bit                             hyst_old;
+    bit                             hyst_new;
+    mr_route_t                      alt;
+
+    if (head_q.size() == 0) fail("route candidates without a head");
+    p         = head_q.pop_front();
+    h         = p.head;
+    adaptive  = is_adaptive(h, p.vc);
+    first_hop = is_first_hop(h, p.vc);
+    e.route   = p.minimal;
+    e.due     = cycle + longint'(ROUTE_LATENCY) - 1;
+    e.nonmin  = 1'b0;
+    e.revised = 1'b0;
+
+    // offered candidates
+    offered   = 0;
+    for (int k = 0; k < SLOTS; k++) begin
+      offer[k] = cand.valiant_valid[k];
+      group[k] = int'(cand.valiant_group[k]);
+      port[k]  = -1;
+      cost[k]  = 0;
+      if (!offer[k]) continue;
+      offered++;
+      if (!adaptive) fail("Valiant candidate for a head that is not adaptive");
+      if (group[k] == int'(cfg.my_group)) fail("Valiant candidate is this switch's group");
+      if (group[k] == int'(h.dst_group)) fail("Valiant candidate is the destination group");
+      if (group[k] >= int'(cfg.group_count)) fail("Valiant candidate not below GROUP_COUNT");
+      entry   = group_table[p.bank][group[k]];
+      port[k] = table_port(entry);
+      if (port[k] < 0) fail($sformatf("Valiant group %0d offered without a usable port", group[k]));
+      if (int'(cand.valiant_port[k]) != port[k] || cand.valiant_hops[k] != entry[17:16])
+        fail($sformatf(
+             "Valiant group %0d offered with port %0d hops %0d, bank %0d has %0d %0d",
+             group[k],
+             cand.valiant_port[k],
+             cand.valiant_hops[k],
+             p.bank,
+             port[k],
+             entry[17:16]
+             ));
+      seen_group[group[k]] = 1'b1;
+    end
+    if (offer[0] && offer[1] && group[0] == group[1]) fail("Valiant candidates not distinct");
+    if (adaptive) offer_log.push_back(offered);
+    if (!adaptive) begin
+      route_q.push_back(e);
+      return;
+    end
+    cover_adapt[0]++;
+    if (offered == 2) cover_adapt[8]++;
+
+    // minimal candidates
+    entry = group_table[p.bank][int'(h.dst_group)];
+    port0 = usable({entry[7], entry[5:0]}) ? int'(entry[5:0]) : -1;
+    port1 = usable({entry[15], entry[13:8]}) ? int'(entry[13:8]) : -1;
+    if (port0 < 0 && port1 < 0) begin
+      route_q.push_back(e);
+      return;
+    end
+    hops  = int'(entry[17:16]);
+    cost0 = (port0 >= 0) ? int'(cong.metrics[port0]) * hops : 0;
+    cost1 = (port1 >= 0) ? int'(cong.metrics[port1]) * hops : 0;
+    if (port1 >= 0 && (port0 < 0 || cost1 < cost0)) begin
+      min_port = port1;
+      min_cost = cost1;
+      if (port0 >= 0) cover_adapt[9]++;
+    end else begin
+      min_port = port0;
+      min_cost = cost0;
+    end
+    if (offered == 0) begin
+      e.route = expect_route(h, p.vc, p.bank, min_port);
+      route_q.push_back(e);
+      return;
+    end
+
+    // Valiant candidates and hysteresis
+    for (int k = 0; k < SLOTS; k++) begin
+      if (offer[k])
+        cost[k] = int'(cong.metrics[port[k]]) * (hops + int'(cand.valiant_hops[k]))
+            + int'(cfg.adapt_bias);
+    end
+    best = (offer[1] && (!offer[0] || cost[1] < cost[0])) ? 1 : 0;
+    hyst_old = hyst_bit[min_port];
+    hyst_new = hyst_old;
+    if (min_cost > cost[best] + int'(cfg.adapt_hyst)) hyst_new = 1'b1;
+    else if (cost[best] > min_cost + int'(cfg.adapt_hyst)) hyst_new = 1'b0;
+    else cover_adapt[hyst_old?4 : 5]++;
+    if (hyst_new && !hyst_old) cover_adapt[6]++;
+    if (!hyst_new && hyst_old) cover_adapt[7]++;
+    hyst_bit[min_port] = hyst_new;
+
+    if (hyst_new) begin
+      e.route   = expect_route(valiant_head(h, group[best], first_hop), p.vc, p.bank);
+      e.nonmin  = (e.route.drop == DROP_NONE);
+      e.revised = e.nonmin && first_hop;
+      cover_adapt[first_hop?2 : 1]++;
+      if (e.route.drop != DROP_NONE) cover_adapt[11]++;
+    end else begin
+      e.route = expect_route(h, p.vc, p.bank, min_port);
+      alt     = expect_route(valiant_head(h, group[best], first_hop), p.vc, p.bank);
+      if (e.route.drop == DROP_NONE && alt.drop == DROP_NONE) begin
+        e.route.has_alt         = 1'b1;
+        e.route.alt_port        = alt.out_port;
+        e.route.alt_vc          = alt.out_vc;
+        e.route.alt_inter_group = GROUP_BITS'(group[best]);
+        cover_adapt[3]++;
+      end else begin
+        cover_adapt[10]++;
+      end
+    end
+    route_q.push_back(e);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -604,7 +798,8 @@ module tb_rx;
     end
     if (rtreq.valid !== (wr.wr_valid && wr.wr_head)) fail("route request without a head write");
     if (cfg.rx_flit_in !== taken_prev) fail("flit strobe differs from the flits taken");
-    if (cfg.rx_pkt_in !== (taken_prev && taken_head_prev)) fail("packet strobe differs from the heads taken");
+    if (cfg.rx_pkt_in !== (taken_prev && taken_head_prev))
+      fail("packet strobe differs from the heads taken");
   endfunction
 
   // --------------------------------------------------------------------------
@@ -612,16 +807,23 @@ module tb_rx;
   // --------------------------------------------------------------------------
   function automatic void observe_routes();
     route_exp_t e;
-    mr_head_t   h;
+    head_rec_t  r;
+    bit         nonmin_due;
+    bit         revised_due;
     if (rtreq.valid) begin
-      h       = rtreq.head;
-      e.route = expect_route(h, rtreq.in_vc, cfg.active_bank);
-      e.due   = cycle + 3;
-      route_q.push_back(e);
+      r.head    = rtreq.head;
+      r.vc      = rtreq.in_vc;
+      r.bank    = cfg.active_bank;
+      r.minimal = expect_route(r.head, r.vc, r.bank);
+      head_q.push_back(r);
     end
+    nonmin_due  = 1'b0;
+    revised_due = 1'b0;
     if (route_q.size() != 0 && route_q[0].due == cycle) begin
       if (!rtres.valid) fail("route result missing");
       e = route_q.pop_front();
+      nonmin_due = e.nonmin;
+      revised_due = e.revised;
       if (rtres.route.drop != e.route.drop)
         fail($sformatf("route drop %0d, expected %0d", rtres.route.drop, e.route.drop));
       if (e.route.drop != DROP_UNROUTABLE && rtres.route.out_port != e.route.out_port)
@@ -630,8 +832,30 @@ module tb_rx;
         fail($sformatf("route vc %0d, expected %0d", rtres.route.out_vc, e.route.out_vc));
       if (rtres.route.in_vc != e.route.in_vc || rtres.route.nonminimal != e.route.nonminimal
           || rtres.route.inter_group != e.route.inter_group
-          || rtres.route.revised != e.route.revised || rtres.route.has_alt)
-        fail("route state not passed on");
+          || rtres.route.revised != e.route.revised)
+        fail($sformatf(
+             "route state %0d %0d %0d, expected %0d %0d %0d",
+             rtres.route.nonminimal,
+             rtres.route.inter_group,
+             rtres.route.revised,
+             e.route.nonminimal,
+             e.route.inter_group,
+             e.route.revised
+             ));
+      if (rtres.route.has_alt != e.route.has_alt)
+        fail($sformatf("route has_alt %0d, expected %0d", rtres.route.has_alt, e.route.has_alt));
+      if (e.route.has_alt && (rtres.route.alt_port != e.route.alt_port
+                              || rtres.route.alt_vc != e.route.alt_vc
+                              || rtres.route.alt_inter_group != e.route.alt_inter_group))
+        fail($sformatf(
+             "alternate %0d %0d %0d, expected %0d %0d %0d",
+             rtres.route.alt_port,
+             rtres.route.alt_vc,
+             rtres.route.alt_inter_group,
+             e.route.alt_port,
+             e.route.alt_vc,
+             e.route.alt_inter_group
+             ));
       route_log.push_back(rtres.route);
       routes_checked++;
       cover_drop[int'(rtres.route.drop)]++;
@@ -640,7 +864,14 @@ module tb_rx;
     end else if (rtres.valid) begin
       fail("route result without a request");
     end
-    if (cfg.rt_nonmin || cfg.rt_revised) fail("routing statistics strobe in minimal routing");
+    if (cfg.rt_nonmin !== nonmin_due || cfg.rt_revised !== revised_due)
+      fail($sformatf(
+           "routing strobes %0d %0d, expected %0d %0d",
+           cfg.rt_nonmin,
+           cfg.rt_revised,
+           nonmin_due,
+           revised_due
+           ));
 
     // an idle table-read stage takes the requested bank on the next edge
     if (!rtreq_prev && cfg.active_bank != tbl_bank_prev) fail("idle port kept the old bank");
@@ -715,9 +946,9 @@ module tb_rx;
     int dst_group;
     int dst_switch;
     int src_group;
-    dst_group  = (rnd(0, 99) < head_mix) ? int'(MY_GROUP) : rnd(0, GROUPS - 1);
+    dst_group  = (rnd(0, 99) < head_mix) ? int'(cfg.my_group) : rnd(0, GROUPS - 1);
     dst_switch = (rnd(0, 1) == 0) ? int'(MY_SWITCH) : rnd(0, SWITCH_ENTRIES - 1);
-    src_group  = (role_of(DUT_PORT) == 0) ? int'(MY_GROUP) : rnd(0, GROUPS - 1);
+    src_group  = (role_of(DUT_PORT) == 0) ? int'(cfg.my_group) : rnd(0, GROUPS - 1);
     return make_head(
         dst_group,
         dst_switch,
@@ -732,7 +963,7 @@ module tb_rx;
         )),
         (rnd(
             0, 3
-        ) == 0) ? int'(MY_GROUP) : rnd(
+        ) == 0) ? int'(cfg.my_group) : rnd(
             0, GROUPS - 1
         ),
         1'(rnd(
@@ -885,15 +1116,20 @@ module tb_rx;
 
     if (dir_q.size() != 0) f = dir_q.pop_front();
     else f = sender_pick();
-    in_valid = f.valid;
-    in_data  = f.valid ? f.data : rnd_data();
-    in_vc    = f.valid ? f.vc : VC_BITS'($urandom);
-    in_head  = f.valid ? f.head : 1'($urandom);
-    in_tail  = f.valid ? f.tail : 1'($urandom);
-    in_err   = f.valid ? f.err : 1'($urandom);
-    in_pool  = f.valid ? f.pool : 1'($urandom);
+    in_valid        = f.valid;
+    in_data         = f.valid ? f.data : rnd_data();
+    in_vc           = f.valid ? f.vc : VC_BITS'($urandom);
+    in_head         = f.valid ? f.head : 1'($urandom);
+    in_tail         = f.valid ? f.tail : 1'($urandom);
+    in_err          = f.valid ? f.err : 1'($urandom);
+    in_pool         = f.valid ? f.pool : 1'($urandom);
     taken_prev      = in_valid && cfg.port_up && rst_n;
     taken_head_prev = in_head;
+
+    if (metric_every > 0 && rnd(0, metric_every - 1) == 0) begin
+      for (int p = 0; p < NUM_PORTS; p++)
+      cong.metrics[p] = METRIC_BITS'((rnd(0, 1) == 0) ? rnd(0, 40) : rnd(0, 255));
+    end
 
     cfg.tbl_wr_valid = 1'b0;
     if (table_writes.size() != 0) begin
@@ -911,6 +1147,8 @@ module tb_rx;
         default:    endpoint_table[t.bank][t.index] = t.data[6:0];
       endcase
     end
+
+    if (cand.valid) predict_route();
 
     // models take the cycle
     port_fall = port_up_now && !link_up;
@@ -1002,8 +1240,11 @@ module tb_rx;
     free_vc.delete();
     free_pool.delete();
     route_q.delete();
+    head_q.delete();
     dir_q.delete();
+    for (int p = 0; p < NUM_PORTS; p++) hyst_bit[p] = 1'b0;
     link_model     = 0;
+    taken_prev     = 1'b0;
     exp_port_up    = 1'b0;
     exp_link_reset = 1'b1;
     port_up_prev   = 1'b0;
@@ -1200,11 +1441,299 @@ module tb_rx;
                             int inter, bit revised);
     mr_head_t h;
     int src_group;
-    src_group = (role_of(DUT_PORT) == 0) ? int'(MY_GROUP) : 2;
+    src_group = (role_of(DUT_PORT) == 0) ? int'(cfg.my_group) : 2;
     h = make_head(dst_group, dst_switch, dst_endpoint, src_group, 1'(vc >> 2), 0, nonmin, inter,
                   revised);
     send_packet(vc, h);
     tick(4);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Adaptive routing
+  // --------------------------------------------------------------------------
+  function automatic logic [TBL_DATA_BITS-1:0] group_hops(bit v0, int p0, bit v1, int p1, int hops);
+    mr_group_entry_t e;
+    e      = group_entry(v0, p0, v1, p1);
+    e.hops = 2'(hops);
+    return e;
+  endfunction
+
+  // Writes every group below count into the bank that is not in use, with
+  // the given entry except for the listed groups, then selects that bank.
+  task automatic load_groups(int count, logic [TBL_DATA_BITS-1:0] others, int g_a = -1,
+                             logic [TBL_DATA_BITS-1:0] e_a = '0, int g_b = -1,
+                             logic [TBL_DATA_BITS-1:0] e_b = '0);
+    bit bank;
+    bank = !cfg.tbl_bank;
+    for (int g = 0; g < count; g++) begin
+      table_write(TBL_GROUP, bank, g, (g == g_a) ? e_a : (g == g_b) ? e_b : others);
+    end
+    while (table_writes.size() != 0) tick();
+    set_bank(bank);
+    tick(8);
+  endtask
+
+  task automatic adapt_head(int vc, int dst_group, bit ordered = 0, bit nonmin = 0,
+                            bit revised = 0);
+    mr_head_t h;
+    int       src_group;
+    src_group = (role_of(DUT_PORT) == 0) ? int'(cfg.my_group) : 2;
+    h = make_head(dst_group, 0, 0, src_group, 1'(vc >> 2), 0, nonmin, 0, revised);
+    h.ordered = ordered;
+    send_packet(vc, h);
+    tick(6);
+  endtask
+
+  task automatic set_metrics(int m0, int m1, int m2, int m3);
+    cong.metrics[0] = METRIC_BITS'(m0);
+    cong.metrics[1] = METRIC_BITS'(m1);
+    cong.metrics[2] = METRIC_BITS'(m2);
+    cong.metrics[3] = METRIC_BITS'(m3);
+  endtask
+
+  task automatic set_adapt(int bias, int hyst);
+    cfg.adapt_bias = BIAS_BITS'(bias);
+    cfg.adapt_hyst = BIAS_BITS'(hyst);
+  endtask
+
+  // checks one literal routed result from the log
+  task automatic expect_adapt(int index, int port, int vc, bit nonmin, bit revised, bit has_alt,
+                              int alt_port = 0, int alt_vc = 0);
+    mr_route_t r;
+    if (route_log.size() <= index) fail("adaptive route missing");
+    r = route_log[index];
+    if (r.drop != DROP_NONE || int'(r.out_port) != port || int'(r.out_vc) != vc
+        || r.nonminimal != nonmin || r.revised != revised || r.has_alt != has_alt
+        || (has_alt && (int'(r.alt_port) != alt_port || int'(r.alt_vc) != alt_vc)))
+      fail($sformatf(
+           {
+             "adaptive route %0d: drop %0d port %0d vc %0d nonmin %0d revised %0d alt %0d %0d %0d,",
+             " expected port %0d vc %0d nonmin %0d revised %0d alt %0d %0d %0d"
+           },
+           index,
+           r.drop,
+           r.out_port,
+           r.out_vc,
+           r.nonminimal,
+           r.revised,
+           r.has_alt,
+           r.alt_port,
+           r.alt_vc,
+           port,
+           vc,
+           nonmin,
+           revised,
+           has_alt,
+           alt_port,
+           alt_vc
+           ));
+  endtask
+
+  // A slot may hold the destination group, so a head is sure of one
+  // candidate only.
+  task automatic expect_offers(int index, int low, int high);
+    if (offer_log.size() <= index) fail("adaptive head missing from the offer log");
+    if (offer_log[index] < low || offer_log[index] > high)
+      fail($sformatf(
+           "adaptive head %0d saw %0d Valiant candidates, expected %0d to %0d",
+           index,
+           offer_log[index],
+           low,
+           high
+           ));
+  endtask
+
+  task automatic test_adaptive();
+    int base;
+    int offers;
+    int distinct;
+    int low;
+    int high;
+    logic [TBL_DATA_BITS-1:0] valiant_entry;
+
+    // ports: 0 endpoint, 1 this input, 2 global, 3 local
+    metric_every = 0;
+    set_metrics(0, 0, 0, 0);
+    cfg.roles = {2'd1, 2'd2, 2'd1, 2'd0};
+    cfg.port_mask = '0;
+    valiant_entry = group_hops(1, 3, 0, 0, 1);
+    load_groups(GROUPS, valiant_entry, 2, group_hops(1, 2, 0, 0, 1));
+
+    // first local hop: minimal on G0 or revised on L1
+    base   = route_log.size();
+    offers = offer_log.size();
+    set_adapt(32, 8);
+    adapt_head(0, 2);
+    set_metrics(0, 0, 200, 0);
+    set_adapt(0, 8);
+    adapt_head(0, 2);
+    set_metrics(0, 0, 10, 0);
+    set_adapt(0, 20);
+    adapt_head(0, 2);
+    set_metrics(0, 0, 0, 0);
+    set_adapt(40, 20);
+    adapt_head(0, 2);
+    set_metrics(0, 0, 30, 0);
+    set_adapt(20, 20);
+    adapt_head(0, 2);
+    // the Valiant cost counts the hops of both entries
+    set_metrics(0, 0, 115, 50);
+    set_adapt(0, 10);
+    adapt_head(4, 2);
+    set_metrics(0, 0, 89, 50);
+    adapt_head(4, 2);
+    // ordered, revised and nonminimal heads keep the minimal rule
+    set_metrics(0, 0, 200, 0);
+    set_adapt(0, 8);
+    adapt_head(0, 2, 1);
+    adapt_head(0, 2, 0, 0, 1);
+    // bias wins over a congested minimal port
+    set_adapt(1023, 8);
+    adapt_head(0, 2);
+    // masked Valiant port
+    set_adapt(0, 8);
+    cfg.port_mask = 4'b1000;
+    adapt_head(0, 2);
+    cfg.port_mask = '0;
+    expect_adapt(base + 0, 2, 0, 0, 0, 1, 3, 1);
+    expect_adapt(base + 1, 3, 1, 1, 1, 0);
+    expect_adapt(base + 2, 3, 1, 1, 1, 0);
+    expect_adapt(base + 3, 2, 0, 0, 0, 1, 3, 1);
+    expect_adapt(base + 4, 2, 0, 0, 0, 1, 3, 1);
+    expect_adapt(base + 5, 3, 5, 1, 1, 0);
+    expect_adapt(base + 6, 2, 4, 0, 0, 1, 3, 5);
+    expect_adapt(base + 7, 2, 0, 0, 0, 0);
+    expect_adapt(base + 8, 2, 0, 0, 1, 0);
+    expect_adapt(base + 9, 2, 0, 0, 0, 1, 3, 1);
+    expect_adapt(base + 10, 2, 0, 0, 0, 0);
+    for (int i = 0; i < 8; i++) expect_offers(offers + i, 1, 2);
+    expect_offers(offers + 8, 0, 0);
+    drain("adaptive first hop");
+
+    // source switch: two minimal ports, one hysteresis bit each
+    cfg.roles = {2'd1, 2'd2, 2'd0, 2'd1};
+    load_groups(GROUPS, group_hops(1, 0, 0, 0, 1), 4, group_hops(1, 2, 1, 3, 1));
+    base = route_log.size();
+    set_adapt(1000, 30);
+    set_metrics(0, 0, 100, 50);
+    adapt_head(0, 4);
+    set_metrics(0, 0, 50, 50);
+    adapt_head(0, 4);
+    set_adapt(0, 30);
+    set_metrics(0, 0, 20, 100);
+    adapt_head(0, 4);
+    set_metrics(0, 0, 200, 100);
+    adapt_head(0, 4);
+    set_metrics(0, 0, 20, 100);
+    adapt_head(0, 4);
+    set_metrics(0, 0, 100, 20);
+    adapt_head(0, 4);
+    // equal costs when the hop count is zero
+    load_groups(GROUPS, group_hops(1, 0, 0, 0, 1), 4, group_hops(1, 2, 1, 3, 0));
+    set_adapt(1000, 30);
+    set_metrics(0, 0, 100, 50);
+    adapt_head(0, 4);
+    expect_adapt(base + 0, 3, 0, 0, 0, 1, 0, 0);
+    expect_adapt(base + 1, 2, 0, 0, 0, 1, 0, 0);
+    expect_adapt(base + 2, 2, 0, 0, 0, 1, 0, 0);
+    expect_adapt(base + 3, 0, 0, 1, 0, 0);
+    expect_adapt(base + 4, 2, 0, 0, 0, 1, 0, 0);
+    expect_adapt(base + 5, 0, 0, 1, 0, 0);
+    expect_adapt(base + 6, 2, 0, 0, 0, 1, 0, 0);
+    drain("adaptive source switch");
+
+    // Fewer than three groups: every packet minimal. With three, the one
+    // legal intermediate group.
+    cfg.roles = {2'd1, 2'd2, 2'd1, 2'd0};
+    set_metrics(0, 0, 200, 0);
+    set_adapt(0, 8);
+    cfg.my_group = 9'd0;
+    cfg.group_count = 10'd2;
+    load_groups(2, valiant_entry, 1, group_hops(1, 2, 0, 0, 1));
+    base   = route_log.size();
+    offers = offer_log.size();
+    adapt_head(0, 1);
+    expect_adapt(base, 2, 0, 0, 0, 0);
+    if (offer_log.size() != offers) fail("adaptive head with two groups");
+    cfg.group_count = 10'd1;
+    tick(8);
+    adapt_head(0, 0);
+    if (offer_log.size() != offers) fail("adaptive head with one group");
+    cfg.my_group = 9'd1;
+    cfg.group_count = 10'd3;
+    set_metrics(0, 0, 0, 0);
+    set_adapt(32, 8);
+    load_groups(3, group_hops(1, 2, 0, 0, 1));
+    base = route_log.size();
+    for (int i = 0; i < 12; i++) adapt_head(0, (i % 2) * 2);
+    for (int i = 0; i < 12; i++) begin
+      if (route_log[base+i].alt_inter_group != GROUP_BITS'(2 - (i % 2) * 2)
+          || !route_log[base+i].has_alt)
+        fail($sformatf(
+             "three groups: head %0d has alternate %0d through group %0d",
+             i,
+             route_log[base+i].has_alt,
+             route_log[base+i].alt_inter_group
+             ));
+    end
+    drain("two and three groups");
+
+    // 512 groups: draws spread over the whole range
+    cfg.my_group = 9'd5;
+    cfg.group_count = 10'd512;
+    set_metrics(0, 0, 200, 0);
+    set_adapt(0, 8);
+    load_groups(GROUP_ENTRIES, valiant_entry, 2, group_hops(1, 2, 0, 0, 1));
+    for (int g = 0; g < GROUP_ENTRIES; g++) seen_group[g] = 1'b0;
+    for (int i = 0; i < 150; i++) adapt_head(0, 2);
+    distinct = 0;
+    low = GROUP_ENTRIES;
+    high = 0;
+    for (int g = 0; g < GROUP_ENTRIES; g++) begin
+      if (seen_group[g]) begin
+        distinct++;
+        if (g < low) low = g;
+        if (g > high) high = g;
+      end
+    end
+    $display("512 groups: %0d distinct Valiant groups from %0d to %0d", distinct, low, high);
+    if (distinct < 100 || low > 40 || high < 470) fail("Valiant draws do not cover 512 groups");
+    drain("512 groups");
+
+    // bank swap between back-to-back heads, then refetch from the new bank
+    cfg.group_count = GCOUNT_BITS'(GROUPS);
+    load_groups(GROUPS, group_hops(1, 3, 1, 2, 2), 2, group_hops(1, 2, 0, 0, 1));
+    load_groups(GROUPS, valiant_entry, 2, group_hops(1, 2, 0, 0, 1));
+    offers = offer_log.size();
+    while (credits[SHARED] < 20) tick();
+    for (int i = 0; i < 8; i++) begin
+      mr_head_t h;
+      h = make_head(2, 0, 0, 2, 0, 0, 0, 0, 0);
+      h.ordered = 1'b0;
+      send_flit(0, head_flit(h), 1, 1);
+    end
+    while (dir_q.size() != 4) tick();
+    cfg.tbl_bank = !cfg.tbl_bank;
+    flush_dir();
+    tick(10);
+    adapt_head(0, 2);
+    if (offer_log.size() != offers + 9) fail("bank swap: adaptive heads missing");
+    for (int i = 0; i < 8; i++) begin
+      if (offer_log[offers+i] == 0) cover_adapt[12]++;
+    end
+    expect_offers(offers + 8, 1, 2);
+
+    // a zero seed still draws
+    cfg.lfsr_seed = '0;
+    cfg.lfsr_load = 1'b1;
+    tick();
+    cfg.lfsr_load = 1'b0;
+    for (int i = 0; i < 4; i++) adapt_head(0, 2);
+    expect_offers(offers + 12, 1, 2);
+    drain("adaptive bank swap");
+    set_metrics(0, 0, 0, 0);
+    set_adapt(32, 8);
+    set_bank(1'b0);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1597,6 +2126,17 @@ module tb_rx;
     if (cover_hold == 0 || cover_inband == 0 || cover_trunc_now == 0 || cover_trunc_later == 0)
       fail("intake issue case not covered");
     if (cover_full_msg == 0 || cover_buf_full == 0) fail("credit case not covered");
+    $display("adaptive: %0d heads, %0d Valiant at the source, %0d revised, %0d kept an alternate",
+             cover_adapt[0], cover_adapt[1], cover_adapt[2], cover_adapt[3]);
+    $display("  hysteresis: %0d held set, %0d held clear, %0d set, %0d cleared", cover_adapt[4],
+             cover_adapt[5], cover_adapt[6], cover_adapt[7]);
+    $display("  %0d with two candidates, %0d took port1, %0d alternates refused,", cover_adapt[8],
+             cover_adapt[9], cover_adapt[10]);
+    $display("  %0d Valiant choices dropped, %0d heads without candidates after a swap",
+             cover_adapt[11], cover_adapt[12]);
+    for (int c = 0; c <= 12; c++) begin
+      if (c != 11 && cover_adapt[c] == 0) fail($sformatf("adaptive case %0d not covered", c));
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -1659,15 +2199,28 @@ module tb_rx;
     cfg.tbl_wr_index = '0;
     cfg.tbl_wr_data  = '0;
     cfg.tbl_bank     = 1'b0;
+    cfg.adapt_bias   = 10'd32;
+    cfg.adapt_hyst   = 10'd8;
+    cfg.lfsr_seed    = LFSR_BITS'(seed);
+    cfg.lfsr_load    = 1'b1;
+    cong.metrics     = '0;
+    metric_every     = 0;
+    cover_adapt      = '{default: 0};
+    for (int g = 0; g < GROUP_ENTRIES; g++) seen_group[g] = 1'b0;
 
     repeat (5) @(posedge clk);
     #2;
     model_reset();
     running = 1'b1;
     rst_n   = 1'b1;
+    tick();
+    cfg.lfsr_load = 1'b0;
 
     test_link_reset();
     test_routes();
+    test_adaptive();
+    metric_every = 25;
+    set_adapt(24, 6);
 
     fill_tables(1'b1);
     set_bank(1'b1);

@@ -50,8 +50,13 @@ The following is built and tested in this release.
   granted and unsent flits, drop grants and an epoch across link drops. The
   allocator passes its own testbench, but the top-level credit and output
   link-down tests still fail (see the known issues).
-- Deterministic minimal routing from two-bank group, switch and endpoint
-  tables, port mask and port roles, VC level assignment with a rank check.
+- Routing from two-bank group, switch and endpoint tables, port mask and port
+  roles, VC level assignment with a rank check.
+- Adaptive routing at the source switch and at the first local hop: two
+  minimal and two prefetched Valiant candidates costed by metric and hop
+  count, ADAPT_BIAS, a hysteresis bit per minimal port, an LFSR per input,
+  the alternate route in every result that could still change, and the
+  CNT_NONMIN and CNT_REVISED strobes. The route pipeline takes four cycles.
 - AXI4-Lite register block with table programming, bank swap, per-port
   counters, an error log and an interrupt.
 
@@ -103,7 +108,7 @@ printed it.
 | mr_tile request to lane | 2 cycles (budget) | 2 cycles | unit-tile |
 | mr_tile row buffer to column channel, lone head | 2 cycles (budget) | 2 cycles | unit-tile |
 
-The zero-load budget of doc/architecture.rst sums to 18 cycles against the
+The zero-load budget of doc/architecture.rst sums to 19 cycles against the
 requirement of 24.
 
 ## Known issues
@@ -113,8 +118,9 @@ and in dv/known_failures.txt.
 
 | Item | Reason |
 |---|---|
-| Adaptive routing is not built | mr_adapt chooses the first usable minimal port. Valiant selection, costing, bias and hysteresis, progressive re-routing and denial (review R5, R11 and S2) are later work. |
-| Congestion broadcast is not built | mr_cong, the output metric, the congestion field (sent as 0) and count-0 credit messages (review R4 and R12) are later work. CNT_NONMIN and CNT_REVISED stay at 0. |
+| Denial is not built | The route pipeline produces the alternate route of every adaptive packet that stays minimal, but no tile denies a request and REROUTE_TIMEOUT has no effect, so a packet never moves to its alternate (review R5, R11 and S2). |
+| Adaptive routing is tested in the unit testbench only | unit-rx checks costing, hysteresis, bias, draws, scaling, bank tags and alternates against its own model. The top-level reference model still routes minimally, so top-level tests with congested outputs may see Valiant routes that it does not expect. |
+| Congestion broadcast is not built | mr_cong, the output metric, the congestion field (sent as 0) and count-0 credit messages (review R4 and R12) are later work. Until then every metric seen by mr_adapt is 0, so every adaptive packet stays minimal. |
 | Requirement figures not measured | Zero-load latency, uniform throughput and the hot-spot wait need the full-size model. A full-size Verilator build of mr_top with the checkers needs more than the machine's 24 GB. Hierarchical verilation of the tile logic fits in 3.3 GB, but the tile checker reaches into those blocks, which hierarchical mode does not allow. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
 | No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf next-pointer chase (512 to 1 mux in a one-cycle loop), the mr_col charge path into the mr_tx counters, and the mr_tile lone-start path. |
