@@ -104,12 +104,15 @@ module mr_vcsel
   // Output level and rank
   // --------------------------------------------------------------------------
   // The alternate is a Valiant route from the source phase. Taken at the
-  // first local hop it is the packet's revision.
+  // first local hop it is the packet's revision, elsewhere it keeps the
+  // head's revised bit.
   level_t out;
   level_t alt;
 
   assign out = level_of(role_of(sel.port, sel.roles), sel.eject, sel.dest, sel.inter, sel.revised);
-  assign alt = level_of(role_of(sel.alt_port, sel.roles), 1'b0, 1'b0, 1'b0, sel.first_hop);
+  assign alt = level_of(
+      role_of(sel.alt_port, sel.roles), 1'b0, 1'b0, 1'b0, sel.revised || sel.first_hop
+  );
 
   // --------------------------------------------------------------------------
   // Result
