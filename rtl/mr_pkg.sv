@@ -63,6 +63,7 @@ package mr_pkg;
   // Congestion metric and adaptive routing
   // --------------------------------------------------------------------------
   localparam int METRIC_BITS = 8;
+  localparam int TERM_BITS = 11;
   localparam int BIAS_BITS = 10;
   localparam int HOPS_BITS = 2;
   localparam int VALIANT_HOPS_BITS = HOPS_BITS + 1;
