@@ -1570,11 +1570,17 @@ module tb_rx;
     set_metrics(0, 0, 10, 0);
     set_adapt(0, 20);
     adapt_head(0, 2);
+    // a difference of exactly ADAPT_HYST holds the bit both ways
+    set_metrics(0, 0, 0, 0);
+    set_adapt(20, 20);
+    adapt_head(0, 2);
     set_metrics(0, 0, 0, 0);
     set_adapt(40, 20);
     adapt_head(0, 2);
     set_metrics(0, 0, 30, 0);
     set_adapt(20, 20);
+    adapt_head(0, 2);
+    set_metrics(0, 0, 40, 0);
     adapt_head(0, 2);
     // the Valiant cost counts the hops of both entries
     set_metrics(0, 0, 115, 50);
@@ -1598,16 +1604,18 @@ module tb_rx;
     expect_adapt(base + 0, 2, 0, 0, 0, 1, 3, 1);
     expect_adapt(base + 1, 3, 1, 1, 1, 0);
     expect_adapt(base + 2, 3, 1, 1, 1, 0);
-    expect_adapt(base + 3, 2, 0, 0, 0, 1, 3, 1);
+    expect_adapt(base + 3, 3, 1, 1, 1, 0);
     expect_adapt(base + 4, 2, 0, 0, 0, 1, 3, 1);
-    expect_adapt(base + 5, 3, 5, 1, 1, 0);
-    expect_adapt(base + 6, 2, 4, 0, 0, 1, 3, 5);
-    expect_adapt(base + 7, 2, 0, 0, 0, 0);
-    expect_adapt(base + 8, 2, 0, 0, 1, 0);
-    expect_adapt(base + 9, 2, 0, 0, 0, 1, 3, 1);
-    expect_adapt(base + 10, 2, 0, 0, 0, 0);
-    for (int i = 0; i < 8; i++) expect_offers(offers + i, 1, 2);
-    expect_offers(offers + 8, 0, 0);
+    expect_adapt(base + 5, 2, 0, 0, 0, 1, 3, 1);
+    expect_adapt(base + 6, 2, 0, 0, 0, 1, 3, 1);
+    expect_adapt(base + 7, 3, 5, 1, 1, 0);
+    expect_adapt(base + 8, 2, 4, 0, 0, 1, 3, 5);
+    expect_adapt(base + 9, 2, 0, 0, 0, 0);
+    expect_adapt(base + 10, 2, 0, 0, 1, 0);
+    expect_adapt(base + 11, 2, 0, 0, 0, 1, 3, 1);
+    expect_adapt(base + 12, 2, 0, 0, 0, 0);
+    for (int i = 0; i < 10; i++) expect_offers(offers + i, 1, 2);
+    expect_offers(offers + 10, 0, 0);
     drain("adaptive first hop");
 
     // source switch: two minimal ports, one hysteresis bit each

@@ -124,6 +124,7 @@ and in dv/known_failures.txt.
 |---|---|
 | Denial is not built | The route pipeline produces the alternate route of every adaptive packet that stays minimal, but no tile denies a request and REROUTE_TIMEOUT has no effect, so a packet never moves to its alternate (review R5, R11 and S2). |
 | Adaptive routing is tested in the unit testbench only | unit-rx checks costing, hysteresis, bias, draws, scaling, bank tags and alternates against its own model. The top-level reference model still routes minimally, so a top-level test whose outputs become congested may see Valiant routes that the model does not expect. |
+| Top-level tests fail on the congestion checker and on Valiant routes | top2-directed, top2-random and top2-random-s2 fail. The congestion checker reports a changed field that is not sent as a count-0 message (a_zero_sent), which the congestion branch shows on its own. In top2-random the reference model also flags packets that adaptive routing sends Valiant, because it routes every packet minimally. The adaptive reference model is later work. |
 | No top-level congestion tests | The metric terms, weights, saturation, field and count-0 messages are tested in unit-col, and the broadcast and field are checked by assertions in every top-level test. No top-level test sets the congestion registers yet. |
 | Requirement figures not measured | Zero-load latency, uniform throughput and the hot-spot wait need the full-size model. A full-size Verilator build of mr_top with the checkers needs more than the machine's 24 GB. Hierarchical verilation of the tile logic fits in 3.3 GB, but the tile checker reaches into those blocks, which hierarchical mode does not allow. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
