@@ -124,6 +124,7 @@ void Harness::reset(int cycles) {
     rx[p].core_reset();
     tx[p].next_reserve = 16;
     tx[p].next_shared = 384;
+    tx[p].cong_interval = int(AdaptCfg().cong_interval);
   }
   axi.core_reset();
   log.clear();
@@ -233,6 +234,24 @@ void Harness::swap_bank(int bank, bool wait_done) {
       break;
     }
   }
+}
+
+void Harness::program_adaptive() {
+  const AdaptCfg& a = cfg.adapt;
+  // A count-0 message can leave under the old interval while the new one is
+  // written, so the shorter of the two applies until the writes have settled.
+  for (auto& t : tx) t.cong_interval = std::min(t.cong_interval, int(a.cong_interval));
+  write_ok(reg::kAdaptBias, a.bias);
+  write_ok(reg::kAdaptHyst, a.hyst);
+  write_ok(reg::kLfsrSeed, a.lfsr_seed);
+  write_ok(reg::kRerouteTimeout, a.reroute_timeout);
+  write_ok(reg::kMetricWeight, a.metric_weight());
+  write_ok(reg::kCreditRef, a.credit_ref);
+  write_ok(reg::kCongSelLo, uint32_t(a.cong_sel));
+  write_ok(reg::kCongSelHi, uint32_t(a.cong_sel >> 32));
+  write_ok(reg::kCongCtrl, a.cong_ctrl());
+  run(8);
+  for (auto& t : tx) t.cong_interval = int(a.cong_interval);
 }
 
 void Harness::set_port_credit(int port, int reserve, int shared) {
@@ -442,13 +461,24 @@ void Harness::check_counters() {
         {reg::kCntPktsOut, sb.pkts_out[p], "CNT_PKTS_OUT", check_out_counters},
         {reg::kCntDrops, uint64_t(drops[p]), "CNT_DROPS", !allow_log_loss},
         {reg::kCntErrors, uint64_t(errors[p]), "CNT_ERRORS", !allow_log_loss},
-        {reg::kCntRevised, 0, "CNT_REVISED", true},
     };
     for (auto& x : c) {
       uint32_t v = read_ok(reg::port_reg(p, x.off));
       if (x.check && v != uint32_t(x.want))
         error("port %d %s reads %u, expected %llu", p, x.name, v, (unsigned long long)x.want);
     }
+
+    // routing counters, within what the scoreboard could tell
+    uint64_t nonmin_lo, nonmin_hi, revised_lo, revised_hi;
+    sb.route_counts(p, &nonmin_lo, &nonmin_hi, &revised_lo, &revised_hi);
+    uint32_t nonmin = read_ok(reg::port_reg(p, reg::kCntNonmin));
+    uint32_t revised = read_ok(reg::port_reg(p, reg::kCntRevised));
+    if (nonmin < nonmin_lo || nonmin > nonmin_hi)
+      error("port %d CNT_NONMIN reads %u, expected %llu to %llu", p, nonmin,
+            (unsigned long long)nonmin_lo, (unsigned long long)nonmin_hi);
+    if (revised < revised_lo || revised > revised_hi)
+      error("port %d CNT_REVISED reads %u, expected %llu to %llu", p, revised,
+            (unsigned long long)revised_lo, (unsigned long long)revised_hi);
   }
 }
 
@@ -496,10 +526,13 @@ void Harness::probe_output(int out_port, int out_vc, const Header& head, int in_
   bool wd = watchdog_on;
   watchdog_on = false;
   for (int i = 0; i < offered; ++i) {
+    int in = inputs[size_t(i) % inputs.size()];
     Header h = head;
     h.length = 0;
+    // one flow per input, for heads that are ordered
+    h.src_endpoint = uint32_t(in);
     TxPacket p = make_packet(h, in_vc);
-    send(inputs[size_t(i) % inputs.size()], std::move(p));
+    send(in, std::move(p));
   }
   uint64_t last = r.flits_received;
   uint64_t still = 0;

@@ -68,6 +68,7 @@ class Harness {
   void program_bank(int bank);
   void swap_bank(int bank, bool wait_done = true);
   void set_port_credit(int port, int reserve, int shared);
+  void program_adaptive();
   void links_hold(bool hold);
   bool wait_links_up(uint64_t limit = 4000);
   void start(const std::function<void()>& configure = nullptr);

@@ -3,6 +3,8 @@
 // ============================================================================
 #include "model.h"
 
+#include <algorithm>
+
 #include "tb_util.h"
 
 namespace tb {
@@ -54,6 +56,12 @@ int input_rank(int role, int level) {
   }
 }
 
+// Rank of a VC level as the neighbor on an output of this role sees it.
+int output_rank(int role, int level) {
+  if (role == kEndpoint) return level == 0 ? 7 : -1;
+  return input_rank(role, level);
+}
+
 // ----------------------------------------------------------------------------
 // Intake checks
 // ----------------------------------------------------------------------------
@@ -85,7 +93,34 @@ bool bad_head(const SwitchCfg& cfg, int in_port, int in_vc, uint64_t header, std
 }
 
 // ----------------------------------------------------------------------------
-// Route one head
+// Output level and rank from the role of the output and the phase
+// ----------------------------------------------------------------------------
+static void out_level(int out_role, Phase phase, bool revised, int* level, int* rank) {
+  *level = -1;
+  *rank = -1;
+  if (out_role == kEndpoint && phase == kEjection) {
+    *level = 0;
+    *rank = 7;
+  } else if (out_role == kLocal && phase == kSource) {
+    *level = revised ? 1 : 0;
+    *rank = revised ? 2 : 1;
+  } else if (out_role == kGlobal && phase == kSource) {
+    *level = 0;
+    *rank = 3;
+  } else if (out_role == kLocal && phase == kIntermediate) {
+    *level = 2;
+    *rank = 4;
+  } else if (out_role == kGlobal && phase == kIntermediate) {
+    *level = 1;
+    *rank = 5;
+  } else if (out_role == kLocal && phase == kDestination) {
+    *level = 3;
+    *rank = 6;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Route one head by section 5.2
 // ----------------------------------------------------------------------------
 RouteResult route(const SwitchCfg& cfg, const Bank& bank, int in_port, int in_vc,
                   uint64_t header) {
@@ -156,28 +191,9 @@ RouteResult route(const SwitchCfg& cfg, const Bank& bank, int in_port, int in_vc
   }
 
   // output level from role and phase
-  int out_role = cfg.role[port];
   int level = -1;
   int rank = -1;
-  if (out_role == kEndpoint && r.phase == kEjection) {
-    level = 0;
-    rank = 7;
-  } else if (out_role == kLocal && r.phase == kSource) {
-    level = h.revised ? 1 : 0;
-    rank = h.revised ? 2 : 1;
-  } else if (out_role == kGlobal && r.phase == kSource) {
-    level = 0;
-    rank = 3;
-  } else if (out_role == kLocal && r.phase == kIntermediate) {
-    level = 2;
-    rank = 4;
-  } else if (out_role == kGlobal && r.phase == kIntermediate) {
-    level = 1;
-    rank = 5;
-  } else if (out_role == kLocal && r.phase == kDestination) {
-    level = 3;
-    rank = 6;
-  }
+  out_level(cfg.role[port], r.phase, h.revised, &level, &rank);
   r.out_port = port;
   if (level < 0) {
     r.kind = RouteResult::kDrop;
@@ -195,6 +211,218 @@ RouteResult route(const SwitchCfg& cfg, const Bank& bank, int in_port, int in_vc
   }
   r.kind = RouteResult::kDeliver;
   return r;
+}
+
+// ----------------------------------------------------------------------------
+// Register images
+// ----------------------------------------------------------------------------
+uint32_t AdaptCfg::metric_weight() const {
+  return uint32_t(shift_unsent & 7) | (uint32_t(shift_waiting & 7) << 4) |
+         (uint32_t(shift_missing & 7) << 8) | (uint32_t(shift_remote & 7) << 12);
+}
+
+uint32_t AdaptCfg::cong_ctrl() const {
+  return (cong_interval & 0xffff) | (uint32_t(cong_use_sel) << 16);
+}
+
+// ----------------------------------------------------------------------------
+// Where a head is adaptive
+// ----------------------------------------------------------------------------
+AdaptPoint adapt_point(const SwitchCfg& cfg, int in_port, int in_vc, uint64_t header) {
+  if (bad_head(cfg, in_port, in_vc, header, nullptr)) return kNotAdaptive;
+  Header h = Header::unpack(header);
+  if (h.dst_group == cfg.my_group || h.ordered || cfg.group_count < 3) return kNotAdaptive;
+  int role = cfg.role[in_port];
+  if (role == kEndpoint) return kAtSource;
+  if (role == kLocal && (in_vc & 3) == 0 && !h.nonminimal && !h.revised) return kAtFirstHop;
+  return kNotAdaptive;
+}
+
+// ----------------------------------------------------------------------------
+// Legal set
+// ----------------------------------------------------------------------------
+bool LegalSet::can_deliver() const {
+  for (const Outcome& o : outcomes)
+    if (o.kind == RouteResult::kDeliver) return true;
+  return false;
+}
+
+bool LegalSet::must_deliver() const {
+  for (const Outcome& o : outcomes)
+    if (o.kind != RouteResult::kDeliver) return false;
+  return !outcomes.empty();
+}
+
+static bool fits(const Outcome& o, int port, int vc, uint64_t in_header, uint64_t out_header) {
+  if (o.kind != RouteResult::kDeliver || o.out_port != port || o.out_vc != vc) return false;
+  Header in = Header::unpack(in_header);
+  Header out = Header::unpack(out_header);
+  if (!o.valiant) return ((in_header ^ out_header) & kRouteStateMask) == 0;
+  if (!out.nonminimal || !o.groups[out.inter_group]) return false;
+  return out.revised == (o.revise ? 1u : in.revised);
+}
+
+const Outcome* LegalSet::match(int port, int vc, uint64_t in_header,
+                               uint64_t out_header) const {
+  for (const Outcome& o : outcomes)
+    if (fits(o, port, vc, in_header, out_header)) return &o;
+  return nullptr;
+}
+
+// Adds an outcome, merging Valiant deliveries on one port and VC and drops
+// with one code.
+static void add_outcome(LegalSet& s, const Outcome& n, int group) {
+  for (Outcome& o : s.outcomes) {
+    if (o.kind != n.kind) continue;
+    if (n.kind == RouteResult::kDrop && o.code == n.code) return;
+    if (n.kind == RouteResult::kDeliver && o.out_port == n.out_port && o.out_vc == n.out_vc &&
+        o.valiant == n.valiant && o.revise == n.revise) {
+      if (group >= 0) o.groups.set(size_t(group));
+      return;
+    }
+  }
+  s.outcomes.push_back(n);
+  if (group >= 0 && n.kind == RouteResult::kDeliver) s.outcomes.back().groups.set(size_t(group));
+}
+
+static Outcome from_result(const RouteResult& r) {
+  Outcome o;
+  o.kind = r.kind;
+  o.code = r.code;
+  o.out_port = r.out_port;
+  o.out_vc = r.out_vc;
+  o.out_rank = r.out_rank;
+  return o;
+}
+
+// One candidate port in the source phase, with its level and rank check.
+static Outcome source_candidate(const SwitchCfg& cfg, int port, int cls, bool revised,
+                                int in_rank) {
+  Outcome o;
+  int level, rank;
+  out_level(cfg.role[port], kSource, revised, &level, &rank);
+  o.out_port = port;
+  if (level < 0) {
+    o.kind = RouteResult::kDrop;
+    o.code = kUnroutable;
+    return o;
+  }
+  o.out_vc = (cls << 2) | level;
+  o.out_rank = rank;
+  if (rank <= in_rank) {
+    o.kind = RouteResult::kDrop;
+    o.code = kNoLevel;
+    return o;
+  }
+  o.kind = RouteResult::kDeliver;
+  return o;
+}
+
+LegalSet legal_routes(const SwitchCfg& cfg, const Bank& bank, int in_port, int in_vc,
+                      uint64_t header) {
+  LegalSet s;
+  Header h = Header::unpack(header);
+  s.point = adapt_point(cfg, in_port, in_vc, header);
+  if (s.point == kNotAdaptive) {
+    RouteResult r = route(cfg, bank, in_port, in_vc, header);
+    s.in_rank = r.in_rank;
+    if (r.kind == RouteResult::kUnknown) {
+      s.kind = RouteResult::kUnknown;
+      s.why = r.why;
+      return s;
+    }
+    s.outcomes.push_back(from_result(r));
+    return s;
+  }
+  s.in_rank = input_rank(cfg.role[in_port], in_vc & 3);
+  int cls = int(h.cls);
+
+  // minimal candidates
+  const GroupEntry& d = bank.group[h.dst_group];
+  if (!d.known) {
+    s.kind = RouteResult::kUnknown;
+    s.why = "group entry of dst_group not written";
+    return s;
+  }
+  bool any_minimal = false;
+  if (d.valid0 && cfg.usable(d.port0)) {
+    add_outcome(s, source_candidate(cfg, d.port0, cls, h.revised, s.in_rank), -1);
+    any_minimal = true;
+  }
+  if (d.valid1 && cfg.usable(d.port1)) {
+    add_outcome(s, source_candidate(cfg, d.port1, cls, h.revised, s.in_rank), -1);
+    any_minimal = true;
+  }
+  if (!any_minimal) {
+    Outcome o;
+    o.kind = RouteResult::kDrop;
+    o.code = kUnroutable;
+    add_outcome(s, o, -1);
+  }
+
+  // A head that arrives from an endpoint already nonminimal may also be
+  // routed by its own fields, because section 5.5 does not say which applies.
+  if (s.point == kAtSource && h.nonminimal) {
+    RouteResult r = route(cfg, bank, in_port, in_vc, header);
+    if (r.kind == RouteResult::kUnknown) {
+      s.kind = RouteResult::kUnknown;
+      s.why = r.why;
+      return s;
+    }
+    add_outcome(s, from_result(r), -1);
+  }
+
+  // Valiant candidates
+  bool revise = s.point == kAtFirstHop;
+  for (uint32_t g = 0; g < cfg.group_count && g < 512; ++g) {
+    if (g == cfg.my_group || g == h.dst_group) continue;
+    const GroupEntry& e = bank.group[g];
+    if (!e.known) {
+      s.kind = RouteResult::kUnknown;
+      s.why = "group entry of intermediate group " + std::to_string(g) + " not written";
+      return s;
+    }
+    int port = -1;
+    if (e.valid0 && cfg.usable(e.port0))
+      port = e.port0;
+    else if (e.valid1 && cfg.usable(e.port1))
+      port = e.port1;
+    if (port < 0) continue;
+    Outcome o = source_candidate(cfg, port, cls, h.revised || revise, s.in_rank);
+    o.valiant = true;
+    o.revise = revise;
+    add_outcome(s, o, int(g));
+  }
+  return s;
+}
+
+// ----------------------------------------------------------------------------
+// Congestion
+// ----------------------------------------------------------------------------
+int metric_value(const AdaptCfg& a, int unsent, int waiting, int credits_held, int remote_field) {
+  int missing = std::max(0, int(a.credit_ref) - credits_held);
+  int m = (unsent >> a.shift_unsent) + (waiting >> a.shift_waiting) + (missing >> a.shift_missing) +
+          ((16 * remote_field) >> a.shift_remote);
+  return std::min(255, m);
+}
+
+bool cong_selected(const SwitchCfg& cfg, int port) {
+  if (port < 0 || port >= cfg.num_ports) return false;
+  if (cfg.adapt.cong_use_sel) return (cfg.adapt.cong_sel >> port) & 1;
+  return cfg.role[port] == kGlobal;
+}
+
+int cong_field(const SwitchCfg& cfg, const std::vector<int>& metric_by_port) {
+  int field = 0;
+  for (int p = 0; p < cfg.num_ports && p < int(metric_by_port.size()); ++p)
+    if (cong_selected(cfg, p)) field = std::max(field, metric_by_port[size_t(p)] / 16);
+  return field;
+}
+
+bool hyst_update(bool bit, int min_cost, int valiant_cost, int hyst) {
+  if (min_cost > valiant_cost + hyst) return true;
+  if (valiant_cost > min_cost + hyst) return false;
+  return bit;
 }
 
 }  // namespace tb

@@ -4,8 +4,10 @@
 #pragma once
 
 #include <array>
+#include <bitset>
 #include <cstdint>
 #include <string>
+#include <vector>
 
 namespace tb {
 
@@ -69,6 +71,27 @@ struct Bank {
 };
 
 // ----------------------------------------------------------------------------
+// Adaptive routing and congestion registers, reset values
+// ----------------------------------------------------------------------------
+struct AdaptCfg {
+  uint32_t bias = 0x20;
+  uint32_t hyst = 0x8;
+  uint32_t lfsr_seed = 0x1;
+  uint32_t reroute_timeout = 0x40;
+  int shift_unsent = 0;
+  int shift_waiting = 0;
+  int shift_missing = 1;
+  int shift_remote = 0;
+  uint32_t credit_ref = 0x200;
+  uint32_t cong_interval = 0x40;
+  bool cong_use_sel = false;
+  uint64_t cong_sel = 0;
+
+  uint32_t metric_weight() const;
+  uint32_t cong_ctrl() const;
+};
+
+// ----------------------------------------------------------------------------
 // Switch configuration
 // ----------------------------------------------------------------------------
 struct SwitchCfg {
@@ -80,6 +103,7 @@ struct SwitchCfg {
   uint64_t mask = 0;
   Bank bank[2];
   int selected = 0;
+  AdaptCfg adapt;
 
   bool usable(int port) const;
 };
@@ -99,8 +123,53 @@ struct RouteResult {
 };
 
 int input_rank(int role, int level);
+int output_rank(int role, int level);
 bool bad_head(const SwitchCfg& cfg, int in_port, int in_vc, uint64_t header, std::string* why);
 RouteResult route(const SwitchCfg& cfg, const Bank& bank, int in_port, int in_vc,
                   uint64_t header);
+
+// ----------------------------------------------------------------------------
+// Legal outcomes of one head under adaptive routing
+// ----------------------------------------------------------------------------
+enum AdaptPoint : uint8_t { kNotAdaptive, kAtSource, kAtFirstHop };
+
+struct Outcome {
+  RouteResult::Kind kind = RouteResult::kUnknown;
+  int code = kEvNone;
+  int out_port = -1;
+  int out_vc = -1;
+  int out_rank = -1;
+  // Routed through an intermediate group here: the head leaves with
+  // nonminimal set, inter_group one of groups, and revised set when revise.
+  bool valiant = false;
+  bool revise = false;
+  std::bitset<512> groups;
+};
+
+struct LegalSet {
+  RouteResult::Kind kind = RouteResult::kDeliver;
+  AdaptPoint point = kNotAdaptive;
+  int in_rank = -1;
+  std::vector<Outcome> outcomes;
+  std::string why;
+
+  bool can_deliver() const;
+  bool must_deliver() const;
+  const Outcome* match(int port, int vc, uint64_t in_header, uint64_t out_header) const;
+};
+
+constexpr uint64_t kRouteStateMask = 0x01ffc00000000000ULL;  // bits 56:46
+
+AdaptPoint adapt_point(const SwitchCfg& cfg, int in_port, int in_vc, uint64_t header);
+LegalSet legal_routes(const SwitchCfg& cfg, const Bank& bank, int in_port, int in_vc,
+                      uint64_t header);
+
+// ----------------------------------------------------------------------------
+// Congestion metric, field and the minimal versus Valiant choice
+// ----------------------------------------------------------------------------
+int metric_value(const AdaptCfg& a, int unsent, int waiting, int credits_held, int remote_field);
+bool cong_selected(const SwitchCfg& cfg, int port);
+int cong_field(const SwitchCfg& cfg, const std::vector<int>& metric_by_port);
+bool hyst_update(bool bit, int min_cost, int valiant_cost, int hyst);
 
 }  // namespace tb

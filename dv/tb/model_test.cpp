@@ -2,6 +2,7 @@
 // model_test.cpp : hand-checked cases for the routing reference model
 // ============================================================================
 #include <cstdio>
+#include <vector>
 
 #include "model.h"
 #include "tb_util.h"
@@ -62,6 +63,293 @@ void check(const SwitchCfg& cfg, const Case& c) {
     printf("FAIL %-40s got kind %d code %s out %d vc %d (%s)\n", c.name, r.kind,
            ev_name(r.code), r.out_port, r.out_vc, r.why.c_str());
   }
+}
+
+// ----------------------------------------------------------------------------
+// Legal sets under adaptive routing
+// ----------------------------------------------------------------------------
+struct Want {
+  RouteResult::Kind kind;
+  int code;
+  int port;
+  int vc;
+  bool valiant;
+  bool revise;
+  std::vector<int> groups;
+};
+
+struct AdaptCase {
+  const char* name;
+  int in_port;
+  int in_vc;
+  Header head;
+  AdaptPoint point;
+  std::vector<Want> want;
+};
+
+void check_set(const SwitchCfg& cfg, const AdaptCase& c) {
+  LegalSet s = legal_routes(cfg, cfg.bank[0], c.in_port, c.in_vc, c.head.pack());
+  std::string why;
+  if (s.kind != RouteResult::kDeliver) why = "set unknown: " + s.why;
+  if (why.empty() && s.point != c.point) why = "adaptive point " + std::to_string(s.point);
+  if (why.empty() && s.outcomes.size() != c.want.size())
+    why = std::to_string(s.outcomes.size()) + " outcomes, expected " +
+          std::to_string(c.want.size());
+  for (size_t i = 0; why.empty() && i < c.want.size(); ++i) {
+    const Want& w = c.want[i];
+    bool found = false;
+    for (const Outcome& o : s.outcomes) {
+      if (o.kind != w.kind) continue;
+      if (w.kind == RouteResult::kDrop) {
+        found = found || o.code == w.code;
+        continue;
+      }
+      if (o.out_port != w.port || o.out_vc != w.vc || o.valiant != w.valiant ||
+          o.revise != w.revise)
+        continue;
+      std::bitset<512> g;
+      for (int x : w.groups) g.set(size_t(x));
+      found = found || o.groups == g;
+    }
+    if (!found) why = "outcome " + std::to_string(i) + " missing";
+  }
+  if (!why.empty()) {
+    ++failures;
+    printf("FAIL %-40s %s\n", c.name, why.c_str());
+    for (const Outcome& o : s.outcomes)
+      printf("     kind %d code %s out %d vc %d valiant %d revise %d groups %zu\n", o.kind,
+             ev_name(o.code), o.out_port, o.out_vc, o.valiant, o.revise, o.groups.count());
+  }
+}
+
+// Output heads against the legal set: routing state must fit the port.
+void check_match(const SwitchCfg& cfg, const char* name, int in_port, int in_vc, Header in,
+                 int port, int vc, Header out, bool want_match, bool want_valiant) {
+  LegalSet s = legal_routes(cfg, cfg.bank[0], in_port, in_vc, in.pack());
+  const Outcome* o = s.match(port, vc, in.pack(), out.pack());
+  bool ok = (o != nullptr) == want_match && (!o || o->valiant == want_valiant);
+  if (!ok) {
+    ++failures;
+    printf("FAIL %-40s matched %d valiant %d\n", name, o != nullptr, o ? o->valiant : 0);
+  }
+}
+
+int adaptive_cases() {
+  // ports 0 endpoint, 1 local, 2 global, 3 global, 4 local, 5 global masked,
+  // 6 global off, 7 endpoint; group 0 of 6, switch 2
+  SwitchCfg c;
+  c.num_ports = 8;
+  c.my_group = 0;
+  c.my_switch = 2;
+  c.group_count = 6;
+  const uint8_t roles[8] = {kEndpoint, kLocal, kGlobal, kGlobal, kLocal, kGlobal, kOff, kEndpoint};
+  for (int p = 0; p < 8; ++p) c.role[p] = roles[p];
+  c.mask = 1ULL << 5;
+  Bank& b = c.bank[0];
+  auto ge = [](int p0, bool v0, int p1, bool v1, int hops) {
+    GroupEntry g;
+    g.port0 = uint8_t(p0);
+    g.valid0 = v0;
+    g.port1 = uint8_t(p1);
+    g.valid1 = v1;
+    g.hops = uint8_t(hops);
+    g.known = true;
+    return g;
+  };
+  b.group[0] = ge(0, false, 0, false, 0);
+  b.group[1] = ge(2, true, 3, true, 1);  // two minimal ports
+  b.group[2] = ge(3, true, 2, false, 1);
+  b.group[3] = ge(5, true, 4, true, 2);  // port0 masked, falls to local 4
+  b.group[4] = ge(6, true, 0, false, 2);  // only an off port
+  b.group[5] = ge(7, true, 3, true, 1);  // an endpoint port
+  for (int e = 0; e < 64; ++e) b.ep[e] = PortEntry{uint8_t(e % 2 ? 7 : 0), true, true};
+  for (int s = 0; s < 32; ++s) b.sw[s] = PortEntry{1, true, true};
+
+  auto head = [](uint32_t dst) {
+    Header h;
+    h.dst_group = dst;
+    h.dst_switch = 4;
+    h.dst_endpoint = 9;
+    h.src_group = 0;
+    h.length = 1;
+    return h;
+  };
+  auto ordered = [](Header h) {
+    h.ordered = 1;
+    return h;
+  };
+  auto response = [](Header h) {
+    h.cls = 1;
+    return h;
+  };
+  const auto D = RouteResult::kDeliver;
+  const auto X = RouteResult::kDrop;
+
+  std::vector<AdaptCase> cases = {
+      // source switch: both minimal ports, then intermediate groups by port
+      {"source, two minimal ports", 0, 0, head(1), kAtSource,
+       {{D, 0, 2, 0, false, false, {}},
+        {D, 0, 3, 0, false, false, {}},
+        {D, 0, 3, 0, true, false, {2}},
+        {D, 0, 4, 0, true, false, {3}},
+        {X, kUnroutable, -1, -1, true, false, {}}}},
+      {"source, response class", 0, 4, response(head(2)), kAtSource,
+       {{D, 0, 3, 4, false, false, {}},
+        {D, 0, 2, 4, true, false, {1}},
+        {D, 0, 4, 4, true, false, {3}},
+        {X, kUnroutable, -1, -1, true, false, {}}}},
+      {"source, masked port0 falls back", 0, 0, head(3), kAtSource,
+       {{D, 0, 4, 0, false, false, {}},
+        {D, 0, 2, 0, true, false, {1}},
+        {D, 0, 3, 0, true, false, {2}},
+        {X, kUnroutable, -1, -1, true, false, {}}}},
+      {"source, minimal port off", 0, 0, head(4), kAtSource,
+       {{X, kUnroutable, -1, -1, false, false, {}},
+        {D, 0, 2, 0, true, false, {1}},
+        {D, 0, 3, 0, true, false, {2}},
+        {D, 0, 4, 0, true, false, {3}}}},
+      {"source, revised head keeps L1", 0, 0, revised(head(2)), kAtSource,
+       {{D, 0, 3, 0, false, false, {}},
+        {D, 0, 2, 0, true, false, {1}},
+        {D, 0, 4, 1, true, false, {3}},
+        {X, kUnroutable, -1, -1, true, false, {}}}},
+      // first local hop: Valiant leaves revised, L1 local or G0 global
+      {"first local hop", 1, 0, head(1), kAtFirstHop,
+       {{D, 0, 2, 0, false, false, {}},
+        {D, 0, 3, 0, false, false, {}},
+        {D, 0, 3, 0, true, true, {2}},
+        {D, 0, 4, 1, true, true, {3}},
+        {X, kUnroutable, -1, -1, true, true, {}}}},
+      {"first local hop, minimal to local", 1, 0, head(3), kAtFirstHop,
+       {{X, kNoLevel, -1, -1, false, false, {}},
+        {D, 0, 2, 0, true, true, {1}},
+        {D, 0, 3, 0, true, true, {2}},
+        {X, kUnroutable, -1, -1, true, true, {}}}},
+      // not adaptive: one outcome by section 5.2
+      {"ordered stays on port0", 0, 0, ordered(head(1)), kNotAdaptive,
+       {{D, 0, 2, 0, false, false, {}}}},
+      {"local level 1 is past the first hop", 1, 1, head(1), kNotAdaptive,
+       {{D, 0, 2, 0, false, false, {}}}},
+      {"local revised head", 1, 0, revised(head(1)), kNotAdaptive,
+       {{D, 0, 2, 0, false, false, {}}}},
+      {"local nonminimal head", 1, 0, nonmin(head(1), 2), kNotAdaptive,
+       {{D, 0, 3, 0, false, false, {}}}},
+      {"global input", 2, 0, head(1), kNotAdaptive, {{X, kNoLevel, -1, -1, false, false, {}}}},
+      {"own group", 0, 0, head(0), kNotAdaptive, {{D, 0, 1, 3, false, false, {}}}},
+  };
+  for (const AdaptCase& k : cases) check_set(c, k);
+  int n = int(cases.size());
+
+  // fewer than three groups: minimal only
+  SwitchCfg two = c;
+  two.group_count = 2;
+  AdaptCase g2 = {"two groups", 0, 0, head(1), kNotAdaptive, {{D, 0, 2, 0, false, false, {}}}};
+  check_set(two, g2);
+  ++n;
+
+  // three groups: the only intermediate group is neither G nor dst_group
+  SwitchCfg three = c;
+  three.group_count = 3;
+  AdaptCase g3 = {"three groups", 0, 0, head(1), kAtSource,
+                  {{D, 0, 2, 0, false, false, {}},
+                   {D, 0, 3, 0, false, false, {}},
+                   {D, 0, 3, 0, true, false, {2}}}};
+  check_set(three, g3);
+  ++n;
+
+  // many groups, nonzero G: never G, never dst_group, never at GROUP_COUNT
+  SwitchCfg many = c;
+  many.group_count = 300;
+  many.my_group = 7;
+  for (int g = 6; g < 300; ++g) many.bank[0].group[g] = ge(g % 2 ? 2 : 3, true, 0, false, 2);
+  many.bank[0].group[299] = ge(4, true, 0, false, 2);
+  std::vector<int> even, odd;
+  for (int g = 6; g < 299; ++g) {
+    if (g == 7 || g == 100) continue;
+    (g % 2 ? odd : even).push_back(g);
+  }
+  odd.push_back(1);
+  even.push_back(2);
+  Header hm = head(100);
+  hm.src_group = 7;
+  AdaptCase gm = {"many groups", 0, 0, hm, kAtSource,
+                  {{D, 0, 3, 0, false, false, {}},
+                   {D, 0, 2, 0, true, false, odd},
+                   {D, 0, 3, 0, true, false, even},
+                   {D, 0, 4, 0, true, false, {3, 299}},
+                   {X, kUnroutable, -1, -1, true, false, {}}}};
+  check_set(many, gm);
+  ++n;
+
+  // output heads
+  Header in = head(1);
+  Header v = nonmin(in, 2);
+  check_match(c, "minimal head unchanged", 0, 0, in, 2, 0, in, true, false);
+  check_match(c, "valiant head via its group", 0, 0, in, 3, 0, v, true, true);
+  check_match(c, "valiant head names G", 0, 0, in, 3, 0, nonmin(in, 0), false, false);
+  check_match(c, "valiant head names dst_group", 0, 0, in, 3, 0, nonmin(in, 1), false, false);
+  check_match(c, "valiant head on the wrong port", 0, 0, in, 2, 0, v, false, false);
+  check_match(c, "valiant head without revised", 1, 0, in, 3, 0, v, false, false);
+  check_match(c, "revised head at first hop", 1, 0, in, 3, 0, revised(v), true, true);
+  check_match(c, "revised head at the source", 0, 0, in, 3, 0, revised(v), false, false);
+  check_match(c, "minimal head marked revised", 1, 0, in, 2, 0, revised(in), false, false);
+  check_match(c, "ordered head made valiant", 0, 0, ordered(in), 3, 0, ordered(v), false, false);
+  n += 10;
+
+  // metric, field and hysteresis
+  AdaptCfg a;
+  struct MetricCase {
+    int u, w, held, f, want;
+  } mc[] = {{0, 0, 512, 0, 0},  {0, 0, 0, 0, 255},   {9, 4, 500, 0, 19},
+            {0, 0, 600, 3, 48}, {0, 0, 400, 15, 255}, {0, 0, 312, 0, 100}};
+  for (const MetricCase& m : mc) {
+    int got = metric_value(a, m.u, m.w, m.held, m.f);
+    if (got != m.want) {
+      ++failures;
+      printf("FAIL metric U %d W %d held %d F %d: %d expected %d\n", m.u, m.w, m.held, m.f, got,
+             m.want);
+    }
+    ++n;
+  }
+  AdaptCfg shifted;
+  shifted.shift_unsent = 1;
+  shifted.shift_waiting = 2;
+  shifted.shift_missing = 3;
+  shifted.shift_remote = 4;
+  shifted.credit_ref = 100;
+  int got = metric_value(shifted, 9, 9, 20, 7);
+  if (got != 4 + 2 + 10 + 7) {
+    ++failures;
+    printf("FAIL metric with shifts: %d expected 23\n", got);
+  }
+  ++n;
+  std::vector<int> metrics = {250, 40, 33, 47, 0, 200, 255, 16};
+  SwitchCfg sel = c;
+  int f_role = cong_field(sel, metrics);
+  sel.adapt.cong_use_sel = true;
+  sel.adapt.cong_sel = 0x82;
+  int f_sel = cong_field(sel, metrics);
+  sel.adapt.cong_sel = 0;
+  int f_none = cong_field(sel, metrics);
+  if (f_role != 12 || f_sel != 2 || f_none != 0) {
+    ++failures;
+    printf("FAIL congestion field %d %d %d expected 12 2 0\n", f_role, f_sel, f_none);
+  }
+  ++n;
+  struct HystCase {
+    bool bit;
+    int min, val;
+    bool want;
+  } hc[] = {{false, 50, 41, true}, {false, 50, 42, false}, {true, 50, 58, true},
+            {true, 50, 59, false}, {false, 10, 10, false}, {true, 10, 10, true}};
+  for (const HystCase& x : hc) {
+    if (hyst_update(x.bit, x.min, x.val, 8) != x.want) {
+      ++failures;
+      printf("FAIL hysteresis bit %d min %d valiant %d\n", x.bit, x.min, x.val);
+    }
+    ++n;
+  }
+  return n;
 }
 
 }  // namespace
@@ -163,6 +451,7 @@ int main() {
     check(c, k);
     ++n;
   }
+  n += adaptive_cases();
   printf("%d passed, %d failed\n", n - failures, failures);
   return failures ? 1 : 0;
 }

@@ -45,6 +45,8 @@ void LinkModel::update(bool rst_n, uint64_t cycle) {
 // Sending neighbor
 // ----------------------------------------------------------------------------
 void Sender::link_change(bool up) {
+  field = -1;
+  any_msg = false;
   if (up) {
     reserve = next_reserve;
     shared = next_shared;
@@ -159,8 +161,25 @@ void Sender::sense(const PortSense& s, bool core_up, bool core_up_prev) {
     return;
   }
   if (!core_up) return;
-  if (s.cr_count == 0) error("in %d: credit message with count 0", port_);
-  if (s.cr_cong != 0) error("in %d: out_cr_cong is %d", port_, s.cr_cong);
+
+  // count-0 messages: VC 0, pool 0, a new field, not before the interval
+  if (s.cr_count == 0) {
+    ++zero_msgs;
+    if (s.cr_vc != 0 || s.cr_pool)
+      error("in %d: count-0 message on vc %d pool %d", port_, s.cr_vc, s.cr_pool);
+    if (s.cr_cong == field)
+      error("in %d: count-0 message repeats the field %d", port_, field);
+    if (any_msg && g_cycle - last_msg < uint64_t(cong_interval))
+      error("in %d: count-0 message %llu cycles after the last message, interval %d", port_,
+            (unsigned long long)(g_cycle - last_msg), cong_interval);
+  }
+  CongMsg m = {g_cycle, s.cr_count, s.cr_cong};
+  field = s.cr_cong;
+  last_msg = g_cycle;
+  any_msg = true;
+  if (log_cong) cong_log.push_back(m);
+  if (on_cong) on_cong(m);
+
   credits_received += s.cr_count;
   if (s.cr_pool) {
     cnt_s_ += s.cr_count;
@@ -217,12 +236,20 @@ void Receiver::link_change(bool up) {
   taken_s_ = 0;
   adv_pending_ = up && advertise;
   adv_at_ = g_cycle + uint64_t(rng_->range(0, adv_delay_max));
+  // the core holds field 0 while the port is down
+  cong_sent_ = 0;
 }
 
 void Receiver::core_reset() {
   link_change(false);
   held_.clear();
   stalled_ = false;
+  cong_plan_.clear();
+  cong = 0;
+}
+
+void Receiver::set_cong(int value, uint64_t delay) {
+  cong_plan_.emplace_back(g_cycle + delay, value & 15);
 }
 
 void Receiver::give_back(int n, uint64_t at) {
@@ -244,6 +271,27 @@ void Receiver::advertise_now() {
 }
 
 void Receiver::drive(PortDrive& d, bool core_up) {
+  while (!cong_plan_.empty() && cong_plan_.front().first <= g_cycle) {
+    cong = cong_plan_.front().second;
+    cong_plan_.pop_front();
+  }
+  drive_credits(d, core_up);
+  if (core_up && !d.cr_valid && cong_zero_msgs && cong != cong_sent_ &&
+      g_cycle - last_msg_at_ >= uint64_t(cong_interval)) {
+    d.cr_valid = true;
+    d.cr_vc = 0;
+    d.cr_pool = false;
+    d.cr_count = 0;
+  }
+  if (!d.cr_valid) return;
+  d.cr_cong = uint8_t(cong);
+  if (!core_up) return;
+  if (cong != cong_sent_) cong_sent_at = g_cycle;
+  cong_sent_ = cong;
+  last_msg_at_ = g_cycle;
+}
+
+void Receiver::drive_credits(PortDrive& d, bool core_up) {
   d.out_ready = ready_fn ? ready_fn(g_cycle) : !rng_->chance(stall);
   d.cr_valid = false;
   d.cr_vc = uint8_t(rng_->range(0, 7));

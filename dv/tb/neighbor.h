@@ -9,6 +9,7 @@
 #include <functional>
 #include <map>
 #include <optional>
+#include <vector>
 
 #include "pins.h"
 #include "scoreboard.h"
@@ -46,6 +47,15 @@ class LinkModel {
 };
 
 // ----------------------------------------------------------------------------
+// Credit message from the core, kept for the congestion checks
+// ----------------------------------------------------------------------------
+struct CongMsg {
+  uint64_t cycle;
+  int count;
+  int field;
+};
+
+// ----------------------------------------------------------------------------
 // Neighbor that sends into an input of the core
 // ----------------------------------------------------------------------------
 class Sender {
@@ -78,6 +88,16 @@ class Sender {
   uint64_t credits_received = 0;
   uint64_t flits_sent = 0;
   std::function<void(const TxPacket&)> on_head;
+
+  // congestion field on out_cr
+  int cong_interval = 0x40;
+  int field = -1;
+  uint64_t zero_msgs = 0;
+  uint64_t last_msg = 0;
+  bool any_msg = false;
+  bool log_cong = false;
+  std::vector<CongMsg> cong_log;
+  std::function<void(const CongMsg&)> on_cong;
 
  private:
   bool can_start(int vc) const;
@@ -128,6 +148,15 @@ class Receiver {
   // Flits are held until give_back instead of leaving after the delay.
   bool manual = false;
 
+  // Congestion field sent on every message from delay cycles on, and
+  // alone in a count-0 message when it changes and no credit is due.
+  int cong = 0;
+  int cong_interval = 0;
+  bool cong_zero_msgs = true;
+  uint64_t cong_sent_at = 0;
+  void set_cong(int value, uint64_t delay = 0);
+  int cong_seen() const { return cong_sent_; }
+
   void give_back(int n, uint64_t at);
   // credits the core drops beyond its counter limit
   void forfeit(int vc, int pool, int n) {
@@ -176,6 +205,11 @@ class Receiver {
   std::deque<std::pair<int, int>> held_;
   bool stalled_ = false;
   Flit stalled_flit_;
+  std::deque<std::pair<uint64_t, int>> cong_plan_;
+  int cong_sent_ = 0;
+  uint64_t last_msg_at_ = 0;
+
+  void drive_credits(PortDrive& d, bool core_up);
 };
 
 }  // namespace tb

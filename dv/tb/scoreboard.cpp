@@ -20,11 +20,21 @@ bool Expect::must_deliver() const {
   return !alts.empty();
 }
 
+static int first_group(const std::bitset<512>& g) {
+  for (size_t i = 0; i < g.size(); ++i)
+    if (g[i]) return int(i);
+  return -1;
+}
+
 static std::string alts_str(const Expect& e) {
   std::string s;
   char buf[96];
   for (const Alt& a : e.alts) {
-    if (a.deliver)
+    if (a.deliver && a.route.valiant)
+      snprintf(buf, sizeof buf, " [out %d vc %d valiant%s, %zu groups from %d]", a.port, a.vc,
+               a.route.revise ? " revised" : "", a.route.groups.count(),
+               first_group(a.route.groups));
+    else if (a.deliver)
       snprintf(buf, sizeof buf, " [out %d vc %d]", a.port, a.vc);
     else
       snprintf(buf, sizeof buf, " [%s port %d vc %d]", ev_name(a.code), a.ev_port, a.ev_vc);
@@ -89,36 +99,43 @@ void Scoreboard::output_cut(int port) {
 // Input side
 // ----------------------------------------------------------------------------
 void Scoreboard::build_alts(Expect& e) {
-  std::vector<RouteResult> results;
-  results.push_back(route(*cfg_, cfg_->bank[cfg_->selected], e.in_port, e.in_vc, e.header));
+  std::vector<LegalSet> sets;
+  sets.push_back(legal_routes(*cfg_, cfg_->bank[cfg_->selected], e.in_port, e.in_vc, e.header));
   if (swap_window_)
-    results.push_back(route(*cfg_, cfg_->bank[1 - cfg_->selected], e.in_port, e.in_vc, e.header));
-  for (const RouteResult& r : results) {
-    if (r.kind == RouteResult::kUnknown) {
-      error("testbench: %s routes through an unwritten table entry", pkt_str(e).c_str());
+    sets.push_back(
+        legal_routes(*cfg_, cfg_->bank[1 - cfg_->selected], e.in_port, e.in_vc, e.header));
+  for (const LegalSet& s : sets) {
+    if (s.kind == RouteResult::kUnknown) {
+      error("testbench: %s routes through an unwritten table entry (%s)", pkt_str(e).c_str(),
+            s.why.c_str());
       continue;
     }
-    Alt a;
-    if (r.kind == RouteResult::kDeliver) {
-      a.deliver = true;
-      a.port = r.out_port;
-      a.vc = r.out_vc;
-    } else {
-      a.code = r.code;
-      a.ev_port = e.in_port;
-      a.ev_vc = e.in_vc;
-    }
-    e.alts.push_back(a);
-    if (a.deliver && port_down_[a.port]) {
-      Alt d;
-      d.code = kDropDown;
-      d.ev_port = e.in_port;
-      d.ev_vc = e.in_vc;
-      e.alts.push_back(d);
-      d.code = kEpochDiscard;
-      d.ev_port = a.port;
-      d.ev_vc = a.vc;
-      e.alts.push_back(d);
+    e.in_rank = s.in_rank;
+    if (s.point != kNotAdaptive) e.point = s.point;
+    for (const Outcome& o : s.outcomes) {
+      Alt a;
+      a.route = o;
+      if (o.kind == RouteResult::kDeliver) {
+        a.deliver = true;
+        a.port = o.out_port;
+        a.vc = o.out_vc;
+      } else {
+        a.code = o.code;
+        a.ev_port = e.in_port;
+        a.ev_vc = e.in_vc;
+      }
+      e.alts.push_back(a);
+      if (a.deliver && port_down_[a.port]) {
+        Alt d;
+        d.code = kDropDown;
+        d.ev_port = e.in_port;
+        d.ev_vc = e.in_vc;
+        e.alts.push_back(d);
+        d.code = kEpochDiscard;
+        d.ev_port = a.port;
+        d.ev_vc = a.vc;
+        e.alts.push_back(d);
+      }
     }
   }
 }
@@ -227,14 +244,48 @@ void Scoreboard::flit_out(int port, const Flit& f) {
       error("out %d: %s leaves a second time", port, pkt_str(e).c_str());
       return;
     }
-    bool ok = false;
-    for (const Alt& a : e.alts)
-      if (a.deliver && a.port == port && a.vc == f.vc) ok = true;
-    if (!ok)
-      error("out %d vc %d: %s expected%s", port, f.vc, pkt_str(e).c_str(), alts_str(e).c_str());
-    if (f.data != e.link[0].data)
+    // port, VC and routing state against the legal set
+    uint64_t out_header = f.header();
+    bool minimal = false;
+    bool valiant = false;
+    bool revise = false;
+    for (const Alt& a : e.alts) {
+      if (!a.deliver || a.port != port || a.vc != f.vc) continue;
+      LegalSet one;
+      one.outcomes.push_back(a.route);
+      if (!one.match(port, f.vc, e.header, out_header)) continue;
+      if (a.route.valiant) {
+        valiant = true;
+        revise = revise || a.route.revise;
+      } else {
+        minimal = true;
+      }
+    }
+    if (!minimal && !valiant) {
+      Header oh = Header::unpack(out_header);
+      error("out %d vc %d: %s expected%s; head leaves with nonmin %u, inter %u, revised %u", port,
+            f.vc, pkt_str(e).c_str(), alts_str(e).c_str(), oh.nonminimal, oh.inter_group,
+            oh.revised);
+    }
+    int out_rank = output_rank(cfg_->role[port], f.vc & 3);
+    if (out_rank <= e.in_rank)
+      error("out %d vc %d: %s leaves at rank %d, not above its input rank %d", port, f.vc,
+            pkt_str(e).c_str(), out_rank, e.in_rank);
+    Flit in_head = e.link[0];
+    Flit out_head = f;
+    in_head.set_header(e.header & ~kRouteStateMask);
+    out_head.set_header(out_header & ~kRouteStateMask);
+    if (out_head.data != in_head.data)
       error("out %d: head data of %s changed: %s", port, pkt_str(e).c_str(),
             flit_str(f).c_str());
+    e.rx_header = out_header;
+    e.rx_valiant = valiant ? (minimal ? 2 : 1) : 0;
+    if (e.point != kNotAdaptive && e.in_port < 64) {
+      if (valiant && !minimal) ++nonmin_sure[e.in_port];
+      if (valiant) ++nonmin_maybe[e.in_port];
+      if (valiant && revise && !minimal) ++revised_sure[e.in_port];
+      if (valiant && revise) ++revised_maybe[e.in_port];
+    }
 
     // order per input VC and output VC
     uint64_t key = (uint64_t(e.in_port) << 24) | (uint64_t(e.in_vc) << 16) |
@@ -303,8 +354,10 @@ void Scoreboard::flit_out(int port, const Flit& f) {
 
 void Scoreboard::check_done(Expect& e) {
   if (!e.sent_done || e.rx_state != kRxDone) return;
-  const std::vector<Flit>& b = e.body;
+  // the head's routing state was checked when it left
+  std::vector<Flit> b = e.body;
   const std::vector<Flit>& r = e.rx;
+  if (!b.empty() && !r.empty()) b[0].set_header(r[0].header());
   bool ok = true;
   std::string why;
   if (b.empty()) {
@@ -369,6 +422,28 @@ void Scoreboard::core_reset() {
   shape_events_.clear();
   for (auto& o : out_open_) o = OutOpen();
   for (int p = 0; p < 64; ++p) flits_in[p] = pkts_in[p] = flits_out[p] = pkts_out[p] = 0;
+  clear_counts();
+}
+
+void Scoreboard::clear_counts() {
+  for (int p = 0; p < 64; ++p)
+    nonmin_sure[p] = nonmin_maybe[p] = revised_sure[p] = revised_maybe[p] = 0;
+}
+
+// Packets that never left may have been counted before they were dropped.
+void Scoreboard::route_counts(int port, uint64_t* nonmin_lo, uint64_t* nonmin_hi,
+                              uint64_t* revised_lo, uint64_t* revised_hi) const {
+  uint64_t open_nonmin = 0, open_revised = 0;
+  for (const auto& kv : pending_) {
+    const Expect& e = kv.second;
+    if (e.in_port != port || e.point == kNotAdaptive || e.rx_state != kRxNone) continue;
+    ++open_nonmin;
+    if (e.point == kAtFirstHop) ++open_revised;
+  }
+  *nonmin_lo = nonmin_sure[port];
+  *nonmin_hi = nonmin_maybe[port] + open_nonmin;
+  *revised_lo = revised_sure[port];
+  *revised_hi = revised_maybe[port] + open_revised;
 }
 
 int Scoreboard::outstanding_must() const {

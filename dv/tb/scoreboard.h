@@ -48,6 +48,8 @@ struct Alt {
   int code = kEvNone;
   int ev_port = -1;
   int ev_vc = -1;
+  // delivery through an intermediate group chosen here
+  Outcome route;
 };
 
 struct Expect {
@@ -59,6 +61,8 @@ struct Expect {
   uint64_t seq = 0;
   std::vector<Alt> alts;
   std::vector<Flit> link;
+  AdaptPoint point = kNotAdaptive;
+  int in_rank = -1;
 
   // known once the sender is done with the packet
   bool sent_done = false;
@@ -71,6 +75,9 @@ struct Expect {
   int rx_port = -1;
   int rx_vc = -1;
   int rx_pool = -1;
+  uint64_t rx_header = 0;
+  // 0 minimal, 1 Valiant here, 2 either
+  int rx_valiant = 0;
   std::vector<Flit> rx;
   uint64_t t_out = 0;
   uint64_t t_tail = 0;
@@ -121,6 +128,15 @@ class Scoreboard {
   uint64_t delivered = 0;
   uint64_t delivered_flits = 0;
   uint64_t injected = 0;
+  // CNT_NONMIN and CNT_REVISED per input: packets known to be routed
+  // nonminimally or revised here, and those that may have been
+  uint64_t nonmin_sure[64] = {};
+  uint64_t nonmin_maybe[64] = {};
+  uint64_t revised_sure[64] = {};
+  uint64_t revised_maybe[64] = {};
+  void route_counts(int port, uint64_t* nonmin_lo, uint64_t* nonmin_hi, uint64_t* revised_lo,
+                    uint64_t* revised_hi) const;
+  void clear_counts();
   std::function<void(const Expect&, int port)> on_head_out;
   std::function<void(const Expect&, int port)> on_tail_out;
   // keeps delivered packets for inspection by a test

@@ -208,6 +208,7 @@ void test_regs(Harness& h) {
       expect_read(h, reg::port_reg(p, off), 0);
     h.sb.flits_in[p] = h.sb.pkts_in[p] = h.sb.flits_out[p] = h.sb.pkts_out[p] = 0;
   }
+  h.sb.clear_counts();
 
   // interrupt from the error log
   h.write_ok(reg::kIrqEnable, 1);

@@ -306,6 +306,8 @@ void probe_outputs(Harness& h, const std::vector<int>& outs) {
     Header hd;
     if (!head_for(h, o, phase, false, false, hd)) continue;
     hd.src_group = h.cfg.my_group;
+    // ordered, so that adaptive routing cannot take the probe elsewhere
+    hd.ordered = 1;
     std::vector<int> ins;
     int out_vc = -1;
     for (int i = 0; i < h.P; ++i) {
