@@ -29,7 +29,7 @@ ARGS       ?=
 
 rtl_list = $(if $(filter 8,$(1)),rtl/mr_rtl.f,rtl/mr_td$(1).f)
 
-.PHONY: lint elab test model ci clean perf-latency perf-uniform perf-hotspot
+.PHONY: lint elab test model ci clean perf-latency perf-uniform perf-hotspot perf-adaptive
 
 # ----------------------------------------------------------------------------
 # Checks
@@ -117,5 +117,5 @@ clean:
 # Requirement figures at full size, outside CI
 # ----------------------------------------------------------------------------
 
-perf-latency perf-uniform perf-hotspot:
+perf-latency perf-uniform perf-hotspot perf-adaptive:
 	@bash dv/tb/run.sh 8 $@ 1

@@ -31,6 +31,7 @@ sources=(
   dv/tb/test_corner.cpp
   dv/tb/test_link.cpp
   dv/tb/test_perf.cpp
+  dv/tb/test_adapt.cpp
   dv/tb/tests.cpp
   dv/tb/main.cpp
 )

@@ -33,6 +33,14 @@ void test_core_reset(Harness& h);
 void test_perf_latency(Harness& h);
 void test_perf_uniform(Harness& h);
 void test_perf_hotspot(Harness& h);
+void test_perf_adaptive(Harness& h);
+void test_regs_adapt(Harness& h);
+void test_valiant_draw(Harness& h);
+void test_adaptive_idle(Harness& h);
+void test_adaptive_zero(Harness& h);
+void test_ordered_adaptive(Harness& h);
+void test_cong_field(Harness& h);
+void test_adaptive_swap(Harness& h);
 
 namespace {
 
@@ -66,6 +74,14 @@ const Entry kTests[] = {
     {"perf-latency", test_perf_latency},
     {"perf-uniform", test_perf_uniform},
     {"perf-hotspot", test_perf_hotspot},
+    {"perf-adaptive", test_perf_adaptive},
+    {"regs-adapt", test_regs_adapt},
+    {"valiant-draw", test_valiant_draw},
+    {"adaptive-idle", test_adaptive_idle},
+    {"adaptive-zero", test_adaptive_zero},
+    {"ordered-adaptive", test_ordered_adaptive},
+    {"cong-field", test_cong_field},
+    {"adaptive-swap", test_adaptive_swap},
 };
 
 }  // namespace

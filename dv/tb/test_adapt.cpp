@@ -1,0 +1,868 @@
+// ============================================================================
+// test_adapt.cpp : adaptive routing and congestion field tests
+// ============================================================================
+#include <algorithm>
+#include <map>
+
+#include "test_lib.h"
+
+namespace tb {
+
+// ----------------------------------------------------------------------------
+// Switch with endpoint, local and global ports and one minimal port per group
+// ----------------------------------------------------------------------------
+struct Topo {
+  std::vector<int> endpoints;
+  std::vector<int> locals;
+  std::vector<int> globals;
+  std::vector<int> sources;
+};
+
+// With a held group, that group alone leaves on the first global port and
+// every other group on the rest, so no Valiant candidate of the held group
+// shares its port. Otherwise group g leaves on global port g mod (global
+// ports) in bank 0 and on the next one in bank 1. Every entry below 512 is
+// written, so GROUP_COUNT can change without new table writes.
+static void map_groups(Harness& h, const Topo& t, int bank, int held_group) {
+  Bank& k = h.cfg.bank[bank];
+  size_t n = t.globals.size();
+  for (uint32_t g = 0; g < 512; ++g) {
+    GroupEntry& e = k.group[g];
+    if (held_group < 0)
+      e.port0 = uint8_t(t.globals[(g + uint32_t(bank)) % n]);
+    else if (g == uint32_t(held_group))
+      e.port0 = uint8_t(t.globals[0]);
+    else
+      e.port0 = uint8_t(t.globals[1 + g % (n - 1)]);
+    e.valid0 = true;
+    e.valid1 = false;
+    e.hops = 1;
+    e.known = true;
+  }
+}
+
+static Topo config_adaptive(Harness& h, uint32_t groups, uint32_t my_group, int held_group = -1) {
+  SwitchCfg& c = h.cfg;
+  int P = h.P;
+  Topo t;
+  int quarter = std::max(1, P / 4);
+  for (int p = 0; p < P; ++p) {
+    if (p < quarter)
+      t.endpoints.push_back(p);
+    else if (p < 2 * quarter)
+      t.locals.push_back(p);
+    else
+      t.globals.push_back(p);
+  }
+  t.sources = t.endpoints;
+  t.sources.insert(t.sources.end(), t.locals.begin(), t.locals.end());
+  c.my_group = my_group;
+  c.my_switch = 0;
+  c.group_count = groups;
+  c.mask = 0;
+  c.adapt = AdaptCfg();
+  for (int p = 0; p < 64; ++p) c.role[p] = kEndpoint;
+  for (int p : t.locals) c.role[p] = kLocal;
+  for (int p : t.globals) c.role[p] = kGlobal;
+  for (int b = 0; b < 2; ++b) {
+    Bank& k = c.bank[b];
+    k = Bank();
+    for (int e = 0; e < 64; ++e)
+      k.ep[e] = {uint8_t(t.endpoints[size_t(e) % t.endpoints.size()]), true, true};
+    for (int s = 0; s < 32; ++s)
+      k.sw[s] = {uint8_t(t.locals[size_t(s) % t.locals.size()]), true, true};
+    map_groups(h, t, b, held_group);
+  }
+  set_neighbor_delays(h);
+  return t;
+}
+
+static void set_groups(Harness& h, uint32_t groups, uint32_t my_group) {
+  h.cfg.group_count = groups;
+  h.cfg.my_group = my_group;
+  h.write_ok(reg::kSwitchId, my_group & 0x1ff);
+  h.write_ok(reg::kGroupCount, groups);
+}
+
+// Groups other than G whose minimal port in the selected bank is port.
+static std::vector<uint32_t> groups_via(Harness& h, int port) {
+  std::vector<uint32_t> out;
+  const Bank& b = h.cfg.bank[h.cfg.selected];
+  for (uint32_t g = 0; g < h.cfg.group_count; ++g)
+    if (g != h.cfg.my_group && b.group[g].port0 == port) out.push_back(g);
+  return out;
+}
+
+static TxPacket adaptive_packet(Harness& h, int in_port, uint32_t dst_group, int cls, int length,
+                                bool ordered) {
+  Header hd;
+  hd.dst_group = dst_group;
+  hd.dst_switch = uint32_t(h.rng.range(0, 31));
+  hd.dst_endpoint = uint32_t(h.rng.range(0, 63));
+  hd.cls = uint32_t(cls);
+  hd.length = uint32_t(length);
+  hd.ordered = ordered;
+  hd = fill_source(h, hd, in_port);
+  return h.make_packet(hd, cls << 2);
+}
+
+static uint32_t other_group(Harness& h) {
+  uint32_t g;
+  do {
+    g = uint32_t(h.rng.range(0, int(h.cfg.group_count) - 1));
+  } while (g == h.cfg.my_group);
+  return g;
+}
+
+// ----------------------------------------------------------------------------
+// Holding an output at zero credits
+// ----------------------------------------------------------------------------
+// The link is retrained with a neighbor that does not advertise, so the
+// output starts from zero counters (section 4.3). Nothing may be owed to the
+// port at that time. Returns the cycle the port is up again.
+static uint64_t hold_port(Harness& h, int port) {
+  h.drain();
+  h.rx[port].advertise = false;
+  h.link[port].down_until = h.cycle + 20;
+  h.run_until([&] { return !h.link[port].core_up; }, 200, "held port down");
+  h.run_until([&] { return h.link[port].core_up; }, 2000, "held port up");
+  return h.link[port].up_since;
+}
+
+static void release_port(Harness& h, int port) {
+  h.rx[port].advertise = true;
+  h.rx[port].advertise_now();
+}
+
+// Credits the core holds for an output, as its neighbor counts them.
+static int held_credits(Harness& h, int port) {
+  int64_t held = h.rx[port].given_shared() - h.rx[port].taken_shared();
+  for (int v = 0; v < kNumVcs; ++v) held += h.rx[port].given(v) - h.rx[port].taken(v);
+  return int(held);
+}
+
+// Waits until the neighbor's field has reached the core.
+static void set_remote_field(Harness& h, int port, int value) {
+  h.rx[port].set_cong(value);
+  h.run_until([&] { return h.rx[port].cong_seen() == value; }, 500, "congestion field sent");
+  h.run(8);
+}
+
+// ----------------------------------------------------------------------------
+// Packet log of a test
+// ----------------------------------------------------------------------------
+struct Seen {
+  uint32_t group = 0;
+  int in_port = 0;
+  bool ordered = false;
+  bool adaptive = false;
+  uint64_t t_in = 0;
+  uint64_t t_out = 0;
+  bool out = false;
+  int out_port = -1;
+  bool valiant = false;
+  uint32_t inter = 0;
+};
+
+class Tracker {
+ public:
+  explicit Tracker(Harness& h) : h_(h) {
+    h.sb.on_head_out = [this](const Expect& e, int port) {
+      auto it = seen.find(e.id);
+      if (it == seen.end()) return;
+      Seen& s = it->second;
+      s.out = true;
+      s.t_out = h_.cycle;
+      s.out_port = port;
+      s.valiant = e.rx_valiant == 1;
+      s.inter = Header::unpack(e.rx_header).inter_group;
+    };
+  }
+  ~Tracker() { h_.sb.on_head_out = nullptr; }
+
+  void send(int port, TxPacket p) {
+    Header hd = Header::unpack(p.flits[0].header());
+    Seen s;
+    s.group = hd.dst_group;
+    s.in_port = port;
+    s.ordered = hd.ordered;
+    s.adaptive = adapt_point(h_.cfg, port, p.vc, p.flits[0].header()) != kNotAdaptive;
+    s.t_in = h_.cycle;
+    seen[p.id] = s;
+    h_.send(port, std::move(p));
+  }
+
+  std::map<uint32_t, Seen> seen;
+
+ private:
+  Harness& h_;
+};
+
+// Low-rate adaptive traffic from every source to the given groups, at most
+// one packet queued per source.
+static void low_rate(Harness& h, Tracker& tr, const Topo& t, const std::vector<uint32_t>& groups,
+                     double rate, int max_len) {
+  for (int p : t.sources) {
+    if (!h.link[p].core_up || h.tx[p].queued() > 0 || !h.rng.chance(rate)) continue;
+    uint32_t g = groups[size_t(h.rng.range(0, int(groups.size()) - 1))];
+    tr.send(p, adaptive_packet(h, p, g, h.rng.range(0, 1), h.rng.range(0, max_len), false));
+  }
+}
+
+static std::vector<uint32_t> all_other_groups(Harness& h) {
+  std::vector<uint32_t> gs;
+  for (uint32_t g = 0; g < h.cfg.group_count; ++g)
+    if (g != h.cfg.my_group) gs.push_back(g);
+  return gs;
+}
+
+static uint32_t cnt_nonmin_total(Harness& h) {
+  uint32_t n = 0;
+  for (int p = 0; p < h.P; ++p) n += h.read_ok(reg::port_reg(p, reg::kCntNonmin));
+  return n;
+}
+
+// ----------------------------------------------------------------------------
+// Idle switch: adaptive packets at low rate stay minimal
+// ----------------------------------------------------------------------------
+// Requirement: with every port idle at most 2 % of the packets go
+// nonminimal. At a packet every 100 cycles per source the few credits in
+// flight keep every metric far below ADAPT_BIAS.
+static double idle_phase(Harness& h, const Topo& t, int packets) {
+  Tracker tr(h);
+  uint32_t cnt_before = cnt_nonmin_total(h);
+  std::vector<uint32_t> groups = all_other_groups(h);
+  int sent = 0;
+  while (sent < packets) {
+    size_t before = tr.seen.size();
+    low_rate(h, tr, t, groups, 0.01, 8);
+    sent += int(tr.seen.size() - before);
+    h.step();
+  }
+  h.drain();
+  int adaptive = 0, nonmin = 0;
+  for (auto& kv : tr.seen) {
+    if (!kv.second.adaptive) continue;
+    ++adaptive;
+    if (!kv.second.out) error("idle: packet %u to group %u did not leave", kv.first,
+                              kv.second.group);
+    if (kv.second.valiant) ++nonmin;
+  }
+  uint32_t cnt = cnt_nonmin_total(h) - cnt_before;
+  if (cnt != uint32_t(nonmin))
+    error("idle: CNT_NONMIN rose by %u, the scoreboard saw %d packets routed nonminimally", cnt,
+          nonmin);
+  double frac = adaptive ? double(nonmin) / double(adaptive) : 1.0;
+  info("idle: %d of %d adaptive packets nonminimal (%.2f %%), CNT_NONMIN %u", nonmin, adaptive,
+       100.0 * frac, cnt);
+  if (adaptive < packets) error("idle: only %d adaptive packets measured", adaptive);
+  return frac;
+}
+
+// ----------------------------------------------------------------------------
+// Minimal global port held at zero credits
+// ----------------------------------------------------------------------------
+// Requirement: at least 80 % of the new packets to a group whose minimal
+// global port is held at zero credits go nonminimal within 100 cycles. The
+// hold starts when the port comes up with no credits advertised. A packet is
+// new when its head enters after that, and it counts as nonminimal when its
+// head has left on a Valiant route by 100 cycles after it entered. Every
+// such packet is judged, whatever its route.
+static double zero_phase(Harness& h, const Topo& t, int held, uint64_t window) {
+  std::vector<uint32_t> to_held = groups_via(h, held);
+  std::vector<uint32_t> groups = all_other_groups(h);
+  // half of the packets go to the held port's groups
+  std::vector<uint32_t> mix = groups;
+  while (mix.size() < 2 * groups.size()) mix.insert(mix.end(), to_held.begin(), to_held.end());
+
+  // minimal traffic before the hold
+  {
+    Tracker warm(h);
+    uint64_t end = h.cycle + 2000;
+    while (h.cycle < end) {
+      low_rate(h, warm, t, groups, 0.05, 8);
+      h.step();
+    }
+    h.drain();
+    int to = 0, minimal = 0;
+    for (auto& kv : warm.seen) {
+      if (std::find(to_held.begin(), to_held.end(), kv.second.group) == to_held.end()) continue;
+      ++to;
+      if (!kv.second.valiant) ++minimal;
+    }
+    info("zero: before the hold %d of %d packets to the held port's groups went minimal",
+         minimal, to);
+  }
+
+  uint64_t t0 = hold_port(h, held);
+  info("zero: output %d held at zero credits from cycle %llu", held, (unsigned long long)t0);
+  Tracker tr(h);
+  uint64_t end = h.cycle + window;
+  while (h.cycle < end) {
+    low_rate(h, tr, t, mix, 0.03, 8);
+    h.step();
+  }
+  h.run(100);
+  int judged = 0, nonmin = 0, late = 0;
+  for (auto& kv : tr.seen) {
+    const Seen& s = kv.second;
+    if (std::find(to_held.begin(), to_held.end(), s.group) == to_held.end()) continue;
+    if (s.t_in < t0) continue;
+    ++judged;
+    if (s.out && s.valiant && s.t_out <= s.t_in + 100)
+      ++nonmin;
+    else if (s.out && s.valiant)
+      ++late;
+  }
+  release_port(h, held);
+  h.drain();
+  double frac = judged ? double(nonmin) / double(judged) : 0.0;
+  info("zero: %d of %d new packets to the held port's groups nonminimal within 100 cycles "
+       "(%.1f %%), %d more later",
+       nonmin, judged, 100.0 * frac, late);
+  if (judged < 50) error("zero: only %d packets judged", judged);
+  return frac;
+}
+
+void test_adaptive_idle(Harness& h) {
+  Topo t = config_adaptive(h, 8, 0);
+  h.start([&] { h.program_adaptive(); });
+  double frac = idle_phase(h, t, h.P <= 4 ? 1000 : 4000);
+  if (frac > 0.02) error("idle: %.2f %% nonminimal, requirement at most 2 %%", 100.0 * frac);
+  h.finish();
+}
+
+void test_adaptive_zero(Harness& h) {
+  Topo t = config_adaptive(h, 8, 0, 2);
+  h.start([&] { h.program_adaptive(); });
+  double frac = zero_phase(h, t, t.globals[0], 6000);
+  if (frac < 0.80)
+    error("zero: %.1f %% of new packets nonminimal within 100 cycles, requirement 80 %%",
+          100.0 * frac);
+  h.finish();
+}
+
+void test_perf_adaptive(Harness& h) {
+  uint32_t groups = h.P <= 4 ? 8 : 64;
+  Topo t = config_adaptive(h, groups, 1, 0);
+  h.start([&] { h.program_adaptive(); });
+  double idle = idle_phase(h, t, h.P <= 4 ? 1000 : 4000);
+  double zero = zero_phase(h, t, t.globals[0], h.P <= 4 ? 6000 : 10000);
+  fprintf(stdout,
+          "perf-adaptive: every port idle, %.2f %% of packets nonminimal, target at most 2 %%\n"
+          "perf-adaptive: minimal global port held at zero credits, %.1f %% of new packets to "
+          "its groups nonminimal within 100 cycles, target 80 %%\n",
+          100.0 * idle, 100.0 * zero);
+  if (idle > 0.02) error("idle: %.2f %% nonminimal above the target of 2 %%", 100.0 * idle);
+  if (zero < 0.80) error("zero: %.1f %% nonminimal below the target of 80 %%", 100.0 * zero);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Valiant draws for 1, 2, 3 and many groups
+// ----------------------------------------------------------------------------
+// Group dst alone leaves on the first global port, whose neighbor reports
+// field 15, so its metric is at least 240 and every Valiant candidate is on
+// another port. At most four packets in flight keep that port's metric low,
+// so the cost rule sends every adaptive packet Valiant when three or more
+// groups exist. The scoreboard rejects any intermediate group that is G,
+// dst_group or not below GROUP_COUNT.
+static void draw_phase(Harness& h, const Topo& t, uint32_t groups, uint32_t my_group,
+                       uint32_t dst, int packets) {
+  h.drain();
+  int nb = 1 - h.cfg.selected;
+  map_groups(h, t, nb, int(dst));
+  h.program_bank(nb);
+  h.swap_bank(nb);
+  set_groups(h, groups, my_group);
+  int congested = t.globals[0];
+  for (int g : t.globals) set_remote_field(h, g, g == congested ? 15 : 0);
+
+  Tracker tr(h);
+  int sent = 0;
+  int most = std::min(4, int(t.sources.size()));
+  uint64_t worst_missing = 0;
+  while (sent < packets) {
+    for (int p : t.sources) {
+      if (sent >= packets || h.tx[p].queued() > 0 || h.sb.outstanding_any() >= most) continue;
+      tr.send(p, adaptive_packet(h, p, dst, h.rng.range(0, 1), h.rng.range(0, 4), false));
+      ++sent;
+    }
+    h.step();
+    for (int g : t.globals) {
+      if (g == congested) continue;
+      worst_missing = std::max<uint64_t>(
+          worst_missing, uint64_t(std::max(0, 512 - held_credits(h, g))));
+    }
+  }
+  h.drain();
+
+  int adaptive = 0, valiant = 0;
+  std::map<uint32_t, int> inter;
+  for (auto& kv : tr.seen) {
+    const Seen& s = kv.second;
+    if (!s.out) continue;
+    if (s.adaptive) ++adaptive;
+    if (s.valiant) {
+      ++valiant;
+      ++inter[s.inter];
+    }
+  }
+  std::string hist;
+  for (auto& kv : inter) hist += " " + std::to_string(kv.first) + ":" + std::to_string(kv.second);
+  info("draw: %u groups, G %u, dst %u, %zu packets, %d adaptive, %d Valiant, intermediate "
+       "groups%s",
+       groups, my_group, dst, tr.seen.size(), adaptive, valiant, hist.c_str());
+  if (groups < 3 && (adaptive || valiant))
+    error("draw: %u groups, %d packets adaptive and %d Valiant, expected all minimal", groups,
+          adaptive, valiant);
+  if (groups >= 3) {
+    // the premise of the cost argument
+    if (worst_missing > 100)
+      error("draw: a Valiant port missed %llu credits, the test keeps it below 100",
+            (unsigned long long)worst_missing);
+    if (adaptive != packets || valiant != adaptive)
+      error("draw: %u groups, %d of %d adaptive packets Valiant with the minimal port at "
+            "field 15, expected all %d",
+            groups, valiant, adaptive, packets);
+  }
+  for (int g : t.globals) set_remote_field(h, g, 0);
+}
+
+void test_valiant_draw(Harness& h) {
+  Topo t = config_adaptive(h, 512, 0);
+  h.start([&] { h.program_adaptive(); });
+  int n = h.P <= 4 ? 150 : 400;
+  draw_phase(h, t, 1, 0, 0, n / 3);
+  draw_phase(h, t, 2, 0, 1, n);
+  draw_phase(h, t, 2, 1, 0, n);
+  draw_phase(h, t, 3, 0, 2, n);
+  draw_phase(h, t, 3, 2, 1, n);
+  draw_phase(h, t, 4, 1, 3, n);
+  draw_phase(h, t, 37, 5, 20, n);
+  draw_phase(h, t, 512, 511, 0, n);
+  draw_phase(h, t, 512, 6, 400, n);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Ordered packets under adaptive load, with saturated ages
+// ----------------------------------------------------------------------------
+// Ordered packets from an endpoint and a local input to one group wait at an
+// output held at zero credits for longer than ages take to saturate
+// (AGE_BITS 10), while unordered packets from the same inputs move to
+// Valiant routes. The scoreboard allows ordered packets only their minimal
+// port and checks their order per flow.
+void test_ordered_adaptive(Harness& h) {
+  Topo t = config_adaptive(h, 8, 0, 2);
+  h.start([&] { h.program_adaptive(); });
+  int held = t.globals[0];
+  std::vector<uint32_t> to_held = groups_via(h, held);
+  std::vector<uint32_t> groups = all_other_groups(h);
+  uint32_t flow_group = to_held[0];
+
+  uint64_t t0 = hold_port(h, held);
+  Tracker tr(h);
+  for (int k = 0; k < 6; ++k)
+    for (int p : t.sources)
+      tr.send(p, adaptive_packet(h, p, flow_group, 1, h.rng.range(0, 8), true));
+  uint64_t hold_len = 1500;
+  const uint64_t settle = 300;
+  uint64_t release_at = t0 + hold_len;
+  while (h.cycle < release_at) {
+    for (int p : t.sources) {
+      if (h.tx[p].queue[0].size() > 1 || !h.rng.chance(0.05)) continue;
+      uint32_t g = groups[size_t(h.rng.range(0, int(groups.size()) - 1))];
+      tr.send(p, adaptive_packet(h, p, g, 0, h.rng.range(0, 8), false));
+    }
+    h.step();
+  }
+
+  // unordered packets must not wait behind the ordered ones
+  int stuck = 0, moved = 0;
+  for (auto& kv : tr.seen) {
+    const Seen& s = kv.second;
+    if (s.ordered) {
+      if (s.out) error("ordered packet %u left while its output had no credits", kv.first);
+      continue;
+    }
+    if (std::find(to_held.begin(), to_held.end(), s.group) == to_held.end()) continue;
+    if (s.t_in + settle > release_at) continue;
+    if (s.out)
+      ++moved;
+    else
+      ++stuck;
+  }
+  info("ordered: %d unordered packets to the held port's groups moved away, %d still waiting",
+       moved, stuck);
+  if (stuck) error("ordered: %d unordered packets wait at the held output", stuck);
+  if (moved == 0) error("ordered: no unordered packet to the held port's groups was measured");
+
+  release_port(h, held);
+  h.drain();
+  int ordered = 0;
+  for (auto& kv : tr.seen) {
+    const Seen& s = kv.second;
+    if (!s.ordered) continue;
+    ++ordered;
+    if (!s.out || s.out_port != held || s.valiant)
+      error("ordered packet %u from input %d: out %d valiant %d, expected minimal on %d",
+            kv.first, s.in_port, s.out_port, s.valiant, held);
+  }
+  info("ordered: %d ordered packets left minimal after %llu cycles at zero credits", ordered,
+       (unsigned long long)hold_len);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Congestion field on out_cr
+// ----------------------------------------------------------------------------
+// With no packet waiting, U and W are zero, so the metric of each output
+// follows from the credits the core holds (the neighbor's count) and the
+// neighbor's field. Every up port must send the new field within the
+// CONG_CTRL interval plus kFieldLatency cycles of the event.
+static const uint64_t kFieldLatency = 16;
+
+static int expected_field(Harness& h) {
+  std::vector<int> metric(size_t(h.P), 0);
+  for (int p = 0; p < h.P; ++p)
+    metric[size_t(p)] = metric_value(h.cfg.adapt, 0, 0, held_credits(h, p), h.rx[p].cong_seen());
+  return cong_field(h.cfg, metric);
+}
+
+// Checks that every up port reports the expected field by the deadline, and
+// that it keeps it while nothing changes.
+static void check_field(Harness& h, const char* step, uint64_t event) {
+  int want = expected_field(h);
+  uint64_t deadline = event + h.cfg.adapt.cong_interval + kFieldLatency;
+  std::vector<int> ports;
+  for (int p = 0; p < h.P; ++p)
+    if (h.link[p].core_up) ports.push_back(p);
+  h.run_until(
+      [&] {
+        for (int p : ports)
+          if (h.tx[p].field != want) return false;
+        return true;
+      },
+      deadline > h.cycle ? deadline - h.cycle : 0, "the congestion field");
+  for (int p : ports)
+    if (h.tx[p].field != want)
+      error("%s: port %d reports field %d by cycle %llu, expected %d", step, p, h.tx[p].field,
+            (unsigned long long)h.cycle, want);
+  uint64_t stable_from = h.cycle;
+  bool changed = false;
+  for (int p : ports)
+    h.tx[p].on_cong = [&, p](const CongMsg& m) {
+      if (m.field != want && !changed) {
+        error("%s: port %d field %d at cycle %llu, expected %d to hold", step, p, m.field,
+              (unsigned long long)m.cycle, want);
+        changed = true;
+      }
+    };
+  h.run(2 * h.cfg.adapt.cong_interval + 64);
+  for (int p : ports) h.tx[p].on_cong = nullptr;
+  info("%s: expected field %d, event at cycle %llu, held from cycle %llu", step, want,
+       (unsigned long long)event, (unsigned long long)stable_from);
+}
+
+static void write_adapt(Harness& h) {
+  h.program_adaptive();
+}
+
+// Ejection traffic keeps credit messages going on the endpoint and local
+// ports, so the field also rides on credit messages there.
+static void background(Harness& h, const Topo& t, const bool* running) {
+  h.hooks.push_back([&h, &t, running] {
+    if (!*running) return;
+    for (int p : t.sources) {
+      if (h.tx[p].queued() > 0 || !h.rng.chance(0.05)) continue;
+      int out = t.endpoints[size_t(h.rng.range(0, int(t.endpoints.size()) - 1))];
+      Header hd;
+      head_for(h, out, kEjection, false, false, hd);
+      hd = fill_source(h, hd, p);
+      hd.length = uint32_t(h.rng.range(0, 8));
+      h.send(p, h.make_packet(hd, 0));
+    }
+  });
+}
+
+void test_cong_field(Harness& h) {
+  Topo t = config_adaptive(h, 8, 0, 2);
+  h.start([&] { write_adapt(h); });
+  AdaptCfg& a = h.cfg.adapt;
+  int g0 = t.globals[0];
+  int g1 = t.globals[1];
+  bool busy = true;
+  background(h, t, &busy);
+  check_field(h, "idle", h.cycle);
+
+  // credit reference
+  a.credit_ref = 1000;
+  write_adapt(h);
+  check_field(h, "CREDIT_REF 1000", h.cycle);
+  a.credit_ref = 700;
+  write_adapt(h);
+  check_field(h, "CREDIT_REF 700", h.cycle);
+  a.credit_ref = 600;
+  write_adapt(h);
+  check_field(h, "CREDIT_REF 600", h.cycle);
+
+  // shift of the missing credits
+  a.shift_missing = 0;
+  write_adapt(h);
+  check_field(h, "missing shift 0", h.cycle);
+  a.shift_missing = 3;
+  write_adapt(h);
+  check_field(h, "missing shift 3", h.cycle);
+  a.shift_missing = 1;
+  a.credit_ref = 512;
+  write_adapt(h);
+  check_field(h, "defaults", h.cycle);
+
+  // neighbor field and its shift
+  h.rx[g1].set_cong(9);
+  h.run_until([&] { return h.rx[g1].cong_seen() == 9; }, 500, "field 9 sent");
+  check_field(h, "neighbor field 9", h.rx[g1].cong_sent_at);
+  a.shift_remote = 2;
+  write_adapt(h);
+  check_field(h, "remote shift 2", h.cycle);
+  a.shift_remote = 0;
+  write_adapt(h);
+  check_field(h, "remote shift 0", h.cycle);
+
+  // selection by CONG_SEL, including a local port and no port
+  int local = t.locals[0];
+  h.rx[local].set_cong(12);
+  h.run_until([&] { return h.rx[local].cong_seen() == 12; }, 500, "field 12 sent");
+  check_field(h, "local port not selected", h.rx[local].cong_sent_at);
+  a.cong_use_sel = true;
+  a.cong_sel = 1ULL << local;
+  write_adapt(h);
+  check_field(h, "CONG_SEL local port", h.cycle);
+  a.cong_sel = 0;
+  write_adapt(h);
+  check_field(h, "CONG_SEL empty", h.cycle);
+  a.cong_sel = (1ULL << g1) | (1ULL << local);
+  write_adapt(h);
+  check_field(h, "CONG_SEL two ports", h.cycle);
+  a.cong_use_sel = false;
+  a.cong_sel = 0;
+  write_adapt(h);
+  h.rx[local].set_cong(0);
+  h.rx[g1].set_cong(0);
+  h.run(8);
+  check_field(h, "selection by role", h.cycle);
+
+  // credits held by the neighbor: ordered packets use up some of g0's credits
+  h.rx[g0].withhold = true;
+  std::vector<uint32_t> to_g0 = groups_via(h, g0);
+  int flits = 0;
+  uint64_t before = h.rx[g0].flits_received;
+  for (int k = 0; k < 20; ++k) {
+    int len = h.rng.range(0, 8);
+    flits += len + 1;
+    h.send(t.endpoints[0], adaptive_packet(h, t.endpoints[0], to_g0[0], 1, len, true));
+  }
+  h.run_until([&] { return h.rx[g0].flits_received - before == uint64_t(flits); }, 5000,
+              "held flits at the neighbor");
+  check_field(h, "credits held", h.rx[g0].last_flit);
+  h.rx[g0].withhold = false;
+  h.run_until([&] { return held_credits(h, g0) == 512; }, 5000, "credits returned");
+  check_field(h, "credits returned", h.cycle);
+
+  // count-0 interval 0 and a long interval
+  for (uint32_t interval : {0u, 300u}) {
+    a.cong_interval = interval;
+    write_adapt(h);
+    h.rx[g1].set_cong(7);
+    h.run_until([&] { return h.rx[g1].cong_seen() == 7; }, 500, "field 7 sent");
+    check_field(h, interval ? "interval 300, field up" : "interval 0, field up",
+                h.rx[g1].cong_sent_at);
+    h.rx[g1].set_cong(0);
+    h.run_until([&] { return h.rx[g1].cong_seen() == 0; }, 500, "field 0 sent");
+    check_field(h, interval ? "interval 300, field down" : "interval 0, field down",
+                h.rx[g1].cong_sent_at);
+  }
+  a.cong_interval = 0x40;
+  write_adapt(h);
+  busy = false;
+  h.drain();
+
+  // recovery: field 15 moves traffic off the port, the neighbor recovers with
+  // no credit due, the field falls within the interval, then traffic goes
+  // minimal again
+  h.rx[g0].set_cong(15);
+  h.run_until([&] { return h.rx[g0].cong_seen() == 15; }, 500, "field 15 sent");
+  uint64_t cong_at = h.rx[g0].cong_sent_at;
+  check_field(h, "neighbor field 15", cong_at);
+  {
+    Tracker tr(h);
+    uint64_t end = h.cycle + 3000;
+    while (h.cycle < end) {
+      low_rate(h, tr, t, to_g0, 0.02, 4);
+      h.step();
+    }
+    h.drain();
+    int on_port = 0, total = 0;
+    for (auto& kv : tr.seen) {
+      ++total;
+      if (kv.second.out_port == g0) ++on_port;
+    }
+    info("recovery: %d of %d packets for port %d's groups used it at field 15", on_port, total,
+         g0);
+    if (on_port) error("recovery: %d packets used an output whose neighbor reports 15", on_port);
+  }
+  h.run_until([&] { return h.rx[g0].quiet(); }, 5000, "no credit due at the neighbor");
+  uint64_t zero_before = h.rx[g0].cong_sent_at;
+  h.rx[g0].set_cong(0);
+  h.run_until([&] { return h.rx[g0].cong_seen() == 0; }, 500, "recovered field sent");
+  if (h.rx[g0].cong_sent_at == zero_before) error("recovery: the neighbor sent no new field");
+  check_field(h, "neighbor recovered", h.rx[g0].cong_sent_at);
+  {
+    Tracker tr(h);
+    uint64_t end = h.cycle + 3000;
+    while (h.cycle < end) {
+      low_rate(h, tr, t, to_g0, 0.01, 4);
+      h.step();
+    }
+    h.drain();
+    int nonmin = 0;
+    for (auto& kv : tr.seen)
+      if (kv.second.valiant) ++nonmin;
+    info("recovery: %d of %zu idle packets nonminimal after recovery", nonmin, tr.seen.size());
+    if (nonmin) error("recovery: %d idle packets nonminimal after the field fell", nonmin);
+  }
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Adaptive and congestion registers
+// ----------------------------------------------------------------------------
+static void expect_reg(Harness& h, uint16_t addr, uint32_t want, const char* name) {
+  int resp;
+  uint32_t v = h.read(addr, &resp);
+  if (resp != reg::kOkay || v != want)
+    error("%s (0x%04x) reads 0x%08x answer %d, expected 0x%08x", name, addr, v, resp, want);
+}
+
+void test_regs_adapt(Harness& h) {
+  int P = h.P;
+  h.links_hold(true);
+  h.reset(8);
+  uint64_t port_bits = P >= 64 ? ~0ULL : ((1ULL << P) - 1);
+  struct Reg {
+    uint16_t addr;
+    const char* name;
+    uint32_t reset;
+    uint32_t mask;
+  } regs[] = {
+      {reg::kAdaptBias, "ADAPT_BIAS", MR_RST_ADAPT_BIAS, MR_ADAPT_BIAS_MASK},
+      {reg::kAdaptHyst, "ADAPT_HYST", MR_RST_ADAPT_HYST, MR_ADAPT_HYST_MASK},
+      {reg::kLfsrSeed, "LFSR_SEED", MR_RST_LFSR_SEED, MR_LFSR_SEED_MASK},
+      {reg::kRerouteTimeout, "REROUTE_TIMEOUT", MR_RST_REROUTE_TIMEOUT, MR_REROUTE_TIMEOUT_MASK},
+      {reg::kMetricWeight, "METRIC_WEIGHT", MR_RST_METRIC_WEIGHT, 0x7777},
+      {reg::kCreditRef, "CREDIT_REF", MR_RST_CREDIT_REF, MR_CREDIT_REF_MASK},
+      {reg::kCongCtrl, "CONG_CTRL", MR_RST_CONG_CTRL, 0x1ffff},
+      {reg::kCongSelLo, "CONG_SEL_LO", MR_RST_CONG_SEL, uint32_t(port_bits)},
+      {reg::kCongSelHi, "CONG_SEL_HI", MR_RST_CONG_SEL, uint32_t(port_bits >> 32)},
+  };
+
+  // reset values
+  for (const Reg& r : regs) expect_reg(h, r.addr, r.reset, r.name);
+  for (int p = 0; p < P; ++p) {
+    expect_reg(h, reg::port_reg(p, reg::kCntNonmin), 0, "CNT_NONMIN");
+    expect_reg(h, reg::port_reg(p, reg::kCntRevised), 0, "CNT_REVISED");
+  }
+
+  // read-back of every field, ones, zeros and a pattern
+  for (const Reg& r : regs) {
+    for (uint32_t v : {0xffffffffu, 0u, 0xa5a5a5a5u, 0x5a5a5a5au}) {
+      h.write_ok(r.addr, v);
+      expect_reg(h, r.addr, v & r.mask, r.name);
+    }
+    h.write_ok(r.addr, r.reset);
+    expect_reg(h, r.addr, r.reset, r.name);
+  }
+
+  // holes next to the new registers
+  for (uint16_t a : {uint16_t(0x004C), uint16_t(0x006C), uint16_t(0x0078), uint16_t(0x007C)}) {
+    int resp;
+    uint32_t v = h.read(a, &resp);
+    if (resp != reg::kSlverr || v != 0)
+      error("read of unmapped 0x%04x answered %d data 0x%08x", a, resp, v);
+    resp = h.write(a, 0xffffffff);
+    if (resp != reg::kSlverr) error("write to unmapped 0x%04x answered %d", a, resp);
+  }
+
+  // routing counters are read-clear like the others
+  for (int p = 0; p < P; ++p) {
+    h.write_ok(reg::port_reg(p, reg::kCntNonmin), 0xffffffff);
+    h.write_ok(reg::port_reg(p, reg::kCntRevised), 0x1);
+    expect_reg(h, reg::port_reg(p, reg::kCntNonmin), 0, "CNT_NONMIN after a write");
+    expect_reg(h, reg::port_reg(p, reg::kCntRevised), 0, "CNT_REVISED after a write");
+  }
+
+  // the values stay through link-up, and a reset restores them
+  for (const Reg& r : regs) h.write_ok(r.addr, 0x12345 & r.mask);
+  config_adaptive(h, 8, 0);
+  h.program_switch();
+  h.program_bank(1);
+  h.swap_bank(1);
+  h.links_hold(false);
+  h.wait_links_up();
+  for (const Reg& r : regs) expect_reg(h, r.addr, 0x12345 & r.mask, r.name);
+  h.links_hold(true);
+  h.reset(8);
+  for (const Reg& r : regs) expect_reg(h, r.addr, r.reset, r.name);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Bank swap with adaptive routing, packets in flight and on Valiant routes
+// ----------------------------------------------------------------------------
+// The banks send every group out of different global ports, and one global
+// neighbor reports field 15, so packets take Valiant routes in both banks.
+void test_adaptive_swap(Harness& h) {
+  Topo t = config_adaptive(h, 8, 0);
+  h.start([&] { h.program_adaptive(); });
+  set_remote_field(h, t.globals[0], 15);
+  std::vector<uint32_t> groups = all_other_groups(h);
+  bool running = true;
+  Tracker tr(h);
+  h.hooks.push_back([&] {
+    if (!running) return;
+    for (int p : t.sources) {
+      if (h.tx[p].queued() > 2 || !h.rng.chance(0.1)) continue;
+      uint32_t g = groups[size_t(h.rng.range(0, int(groups.size()) - 1))];
+      tr.send(p, adaptive_packet(h, p, g, h.rng.range(0, 1), h.rng.range(0, 8), false));
+    }
+  });
+  h.run(500);
+  for (int round = 0; round < 6; ++round) {
+    int nb = 1 - h.cfg.selected;
+    h.program_bank(nb);
+    h.sb.set_swap_window(true);
+    h.run(64);
+    h.run_until([&] { return h.sb.outstanding_any() > 0; }, 1000, "a packet in flight");
+    int in_flight = h.sb.outstanding_any();
+    h.swap_bank(nb, true);
+    h.sb.set_swap_window(false);
+    info("swap %d to bank %d with %d packets in flight", round, nb, in_flight);
+    for (int p = 0; p < h.P; ++p) {
+      uint32_t st = h.read_ok(reg::port_reg(p, reg::kPortStatus));
+      if (((st >> 2) & 1) != uint32_t(nb)) error("port %d uses bank %u after the swap", p, (st >> 2) & 1);
+    }
+    h.run(400 + uint64_t(h.rng.range(0, 200)));
+    h.read_log();
+  }
+  running = false;
+  h.drain();
+  int valiant = 0;
+  for (auto& kv : tr.seen)
+    if (kv.second.valiant) ++valiant;
+  info("adaptive swap: %zu packets, %d Valiant", tr.seen.size(), valiant);
+  if (valiant == 0) error("adaptive swap: no packet took a Valiant route");
+  h.finish();
+}
+
+}  // namespace tb

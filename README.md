@@ -86,8 +86,9 @@ it the top-level testbench build and the mutant check, and ended with
 
 ## Measured results
 
-No requirement figure has been measured yet. The three performance tests
-exist in the testbench (perf-latency, perf-uniform and perf-hotspot), but they
+No requirement figure has been measured yet. The four performance tests
+exist in the testbench (perf-latency, perf-uniform, perf-hotspot and
+perf-adaptive), but they
 need the full-size model, which is not built yet (see the known issues). The
 figures measured on the units so far are listed below, each with the test that
 printed it.
@@ -113,8 +114,8 @@ and in dv/known_failures.txt.
 
 | Item | Reason |
 |---|---|
-| Adaptive routing is not built | mr_adapt chooses the first usable minimal port. Valiant selection, costing, bias and hysteresis, progressive re-routing and denial (review R5, R11 and S2) are later work. |
-| Congestion broadcast is not built | mr_cong, the output metric, the congestion field (sent as 0) and count-0 credit messages (review R4 and R12) are later work. CNT_NONMIN and CNT_REVISED stay at 0. |
+| Adaptive routing is not built | mr_adapt chooses the first usable minimal port. Valiant selection, costing, bias and hysteresis, progressive re-routing and denial (review R5, R11 and S2) are later work. top2-valiant-draw, top2-adaptive-zero, top2-ordered-adaptive and top2-adaptive-swap fail until it is built, because no packet takes a Valiant route. |
+| Congestion broadcast is not built | mr_cong, the output metric, the congestion field (sent as 0) and count-0 credit messages (review R4 and R12) are later work. CNT_NONMIN and CNT_REVISED stay at 0. top2-cong-field fails until it is built, because out_cr_cong stays 0. |
 | Requirement figures not measured | Zero-load latency, uniform throughput and the hot-spot wait need the full-size model. A full-size Verilator build of mr_top with the checkers needs more than the machine's 24 GB. Hierarchical verilation of the tile logic fits in 3.3 GB, but the tile checker reaches into those blocks, which hierarchical mode does not allow. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
 | No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf next-pointer chase (512 to 1 mux in a one-cycle loop), the mr_col charge path into the mr_tx counters, and the mr_tile lone-start path. |
@@ -124,7 +125,7 @@ and in dv/known_failures.txt.
 | Single flow below link rate | top2-flow fails: one input to one output VC reaches 0.25, 0.50, 0.75, 0.995 and 0.64 of link rate for 1, 2, 3, 4 and 9 flits against 0.9 for two flits and more. |
 | Output link down loses packets from the log | top2-out-down fails: with three drops of one output, three packets are neither delivered nor logged. top2-out-down-stall fails because out_valid falls while out_ready is low when the link goes down, which the interface specification does not allow. |
 | Seven mutants survive | M04, M07, M12, M20, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. |
-| Missing tests | An ordered pair with saturated ages (review R2), a hot spot with a late-starting input (review S3), and the top-level tests at TILE_DIM 4 and 8 are not in the test list. |
+| Missing tests | A hot spot with a late-starting input (review S3) and the top-level tests at TILE_DIM 4 and 8 are not in the test list. The ordered pair with saturated ages (review R2) is part of top2-ordered-adaptive. |
 
 ## Layout
 
