@@ -213,6 +213,14 @@ int adaptive_cases() {
         {D, 0, 2, 0, true, false, {1}},
         {D, 0, 4, 1, true, false, {3}},
         {X, kUnroutable, -1, -1, true, false, {}}}},
+      // a head that arrives nonminimal may also follow its own fields
+      {"source, head already nonminimal", 0, 0, nonmin(head(1), 3), kAtSource,
+       {{D, 0, 2, 0, false, false, {}},
+        {D, 0, 3, 0, false, false, {}},
+        {D, 0, 4, 0, false, false, {}},
+        {D, 0, 3, 0, true, false, {2}},
+        {D, 0, 4, 0, true, false, {3}},
+        {X, kUnroutable, -1, -1, true, false, {}}}},
       // first local hop: Valiant leaves revised, L1 local or G0 global
       {"first local hop", 1, 0, head(1), kAtFirstHop,
        {{D, 0, 2, 0, false, false, {}},

@@ -565,10 +565,6 @@ static void check_field(Harness& h, const char* step, uint64_t event) {
        (unsigned long long)event, (unsigned long long)stable_from);
 }
 
-static void write_adapt(Harness& h) {
-  h.program_adaptive();
-}
-
 // Ejection traffic keeps credit messages going on the endpoint and local
 // ports, so the field also rides on credit messages there.
 static void background(Harness& h, const Topo& t, const bool* running) {
@@ -588,7 +584,7 @@ static void background(Harness& h, const Topo& t, const bool* running) {
 
 void test_cong_field(Harness& h) {
   Topo t = config_adaptive(h, 8, 0, 2);
-  h.start([&] { write_adapt(h); });
+  h.start([&] { h.program_adaptive(); });
   AdaptCfg& a = h.cfg.adapt;
   int g0 = t.globals[0];
   int g1 = t.globals[1];
@@ -598,25 +594,25 @@ void test_cong_field(Harness& h) {
 
   // credit reference
   a.credit_ref = 1000;
-  write_adapt(h);
+  h.program_adaptive();
   check_field(h, "CREDIT_REF 1000", h.cycle);
   a.credit_ref = 700;
-  write_adapt(h);
+  h.program_adaptive();
   check_field(h, "CREDIT_REF 700", h.cycle);
   a.credit_ref = 600;
-  write_adapt(h);
+  h.program_adaptive();
   check_field(h, "CREDIT_REF 600", h.cycle);
 
   // shift of the missing credits
   a.shift_missing = 0;
-  write_adapt(h);
+  h.program_adaptive();
   check_field(h, "missing shift 0", h.cycle);
   a.shift_missing = 3;
-  write_adapt(h);
+  h.program_adaptive();
   check_field(h, "missing shift 3", h.cycle);
   a.shift_missing = 1;
   a.credit_ref = 512;
-  write_adapt(h);
+  h.program_adaptive();
   check_field(h, "defaults", h.cycle);
 
   // neighbor field and its shift
@@ -624,10 +620,10 @@ void test_cong_field(Harness& h) {
   h.run_until([&] { return h.rx[g1].cong_seen() == 9; }, 500, "field 9 sent");
   check_field(h, "neighbor field 9", h.rx[g1].cong_sent_at);
   a.shift_remote = 2;
-  write_adapt(h);
+  h.program_adaptive();
   check_field(h, "remote shift 2", h.cycle);
   a.shift_remote = 0;
-  write_adapt(h);
+  h.program_adaptive();
   check_field(h, "remote shift 0", h.cycle);
 
   // selection by CONG_SEL, including a local port and no port
@@ -637,17 +633,17 @@ void test_cong_field(Harness& h) {
   check_field(h, "local port not selected", h.rx[local].cong_sent_at);
   a.cong_use_sel = true;
   a.cong_sel = 1ULL << local;
-  write_adapt(h);
+  h.program_adaptive();
   check_field(h, "CONG_SEL local port", h.cycle);
   a.cong_sel = 0;
-  write_adapt(h);
+  h.program_adaptive();
   check_field(h, "CONG_SEL empty", h.cycle);
   a.cong_sel = (1ULL << g1) | (1ULL << local);
-  write_adapt(h);
+  h.program_adaptive();
   check_field(h, "CONG_SEL two ports", h.cycle);
   a.cong_use_sel = false;
   a.cong_sel = 0;
-  write_adapt(h);
+  h.program_adaptive();
   h.rx[local].set_cong(0);
   h.rx[g1].set_cong(0);
   h.run(8);
@@ -673,7 +669,7 @@ void test_cong_field(Harness& h) {
   // count-0 interval 0 and a long interval
   for (uint32_t interval : {0u, 300u}) {
     a.cong_interval = interval;
-    write_adapt(h);
+    h.program_adaptive();
     h.rx[g1].set_cong(7);
     h.run_until([&] { return h.rx[g1].cong_seen() == 7; }, 500, "field 7 sent");
     check_field(h, interval ? "interval 300, field up" : "interval 0, field up",
@@ -684,7 +680,7 @@ void test_cong_field(Harness& h) {
                 h.rx[g1].cong_sent_at);
   }
   a.cong_interval = 0x40;
-  write_adapt(h);
+  h.program_adaptive();
   busy = false;
   h.drain();
 
