@@ -521,7 +521,7 @@ void test_bad_head(Harness& h) {
   int P = h.P;
   std::vector<Planned> plan;
   auto add = [&](int port, TxPacket p) {
-    bool drop = predict(h, port, p).kind != RouteResult::kDeliver;
+    bool drop = may_drop(h, port, p);
     plan.push_back({port, std::move(p), drop});
   };
   for (int i = 0; i < P; ++i) {

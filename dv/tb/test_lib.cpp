@@ -221,6 +221,13 @@ RouteResult predict(Harness& h, int in_port, const TxPacket& p) {
   return route(h.cfg, h.cfg.bank[h.cfg.selected], in_port, p.vc, p.flits[0].header());
 }
 
+// An adaptive packet may be dropped when any of its legal routes drops it.
+bool may_drop(Harness& h, int in_port, const TxPacket& p) {
+  LegalSet s = legal_routes(h.cfg, h.cfg.bank[h.cfg.selected], in_port, p.vc,
+                            p.flits[0].header());
+  return !s.must_deliver();
+}
+
 // ----------------------------------------------------------------------------
 // Batches that keep the error log from overflowing
 // ----------------------------------------------------------------------------

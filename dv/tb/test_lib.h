@@ -66,6 +66,7 @@ Header random_head(Harness& h, int in_port);
 std::vector<Route> deliverable(Harness& h, int in_port);
 TxPacket packet_on(Harness& h, int in_port, const Route& r, int cls, int length);
 RouteResult predict(Harness& h, int in_port, const TxPacket& p);
+bool may_drop(Harness& h, int in_port, const TxPacket& p);
 void send_batched(Harness& h, std::vector<Planned>& list, int max_drops);
 void random_traffic(Harness& h, const TrafficOpts& o);
 void probe_outputs(Harness& h, const std::vector<int>& outs);

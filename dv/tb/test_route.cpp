@@ -50,7 +50,7 @@ static void plan_pairs(Harness& h, std::vector<Planned>& plan, const std::vector
           hd.length = uint32_t(h.rng.range(0, 8));
           hd.ordered = h.rng.chance(0.5);
           TxPacket p = h.make_packet(hd, vc);
-          bool drop = predict(h, i, p).kind != RouteResult::kDeliver;
+          bool drop = may_drop(h, i, p);
           plan.push_back({i, std::move(p), drop});
         }
       }
@@ -79,7 +79,7 @@ static void plan_pairs(Harness& h, std::vector<Planned>& plan, const std::vector
       hd.length = uint32_t(h.rng.range(0, 8));
       int level = 0;
       TxPacket p = h.make_packet(hd, int(hd.cls << 2) | level);
-      bool drop = predict(h, i, p).kind != RouteResult::kDeliver;
+      bool drop = may_drop(h, i, p);
       plan.push_back({i, std::move(p), drop});
     }
   }
