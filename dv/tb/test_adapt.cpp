@@ -410,9 +410,10 @@ static void draw_phase(Harness& h, const Topo& t, uint32_t groups, uint32_t my_g
   }
   std::string hist;
   for (auto& kv : inter) hist += " " + std::to_string(kv.first) + ":" + std::to_string(kv.second);
-  info("draw: %u groups, G %u, dst %u, %zu packets, %d adaptive, %d Valiant, intermediate "
-       "groups%s",
-       groups, my_group, dst, tr.seen.size(), adaptive, valiant, hist.c_str());
+  info("draw: %u groups, G %u, dst %u, %zu packets, %d adaptive, %d Valiant, at most %llu "
+       "credits missing on the other global ports, intermediate groups%s",
+       groups, my_group, dst, tr.seen.size(), adaptive, valiant,
+       (unsigned long long)worst_missing, hist.c_str());
   if (groups < 3 && (adaptive || valiant))
     error("draw: %u groups, %d packets adaptive and %d Valiant, expected all minimal", groups,
           adaptive, valiant);
