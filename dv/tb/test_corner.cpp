@@ -208,6 +208,7 @@ void test_regs(Harness& h) {
       expect_read(h, reg::port_reg(p, off), 0);
     h.sb.flits_in[p] = h.sb.pkts_in[p] = h.sb.flits_out[p] = h.sb.pkts_out[p] = 0;
   }
+  h.sb.clear_counts();
 
   // interrupt from the error log
   h.write_ok(reg::kIrqEnable, 1);
@@ -520,7 +521,7 @@ void test_bad_head(Harness& h) {
   int P = h.P;
   std::vector<Planned> plan;
   auto add = [&](int port, TxPacket p) {
-    bool drop = predict(h, port, p).kind != RouteResult::kDeliver;
+    bool drop = may_drop(h, port, p);
     plan.push_back({port, std::move(p), drop});
   };
   for (int i = 0; i < P; ++i) {

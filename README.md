@@ -94,8 +94,9 @@ it the top-level testbench build and the mutant check, and ended with
 
 ## Measured results
 
-No requirement figure has been measured yet. The three performance tests
-exist in the testbench (perf-latency, perf-uniform and perf-hotspot), but they
+No requirement figure has been measured yet. The four performance tests
+exist in the testbench (perf-latency, perf-uniform, perf-hotspot and
+perf-adaptive), but they
 need the full-size model, which is not built yet (see the known issues). The
 figures measured on the units so far are listed below, each with the test that
 printed it.
@@ -122,9 +123,6 @@ and in dv/known_failures.txt.
 | Item | Reason |
 |---|---|
 | Denial is not built | The route pipeline produces the alternate route of every adaptive packet that stays minimal, but no tile denies a request and REROUTE_TIMEOUT has no effect, so a packet never moves to its alternate (review R5, R11 and S2). |
-| Adaptive routing is tested in the unit testbench only | unit-rx checks costing, hysteresis, bias, draws, scaling, bank tags and alternates against its own model. The top-level reference model still routes minimally, so a top-level test whose outputs become congested may see Valiant routes that the model does not expect. |
-| Top-level tests fail on the congestion checker and on Valiant routes | top2-directed, top2-random and top2-random-s2 fail. The congestion checker reports a changed field that is not sent as a count-0 message (a_zero_sent), which the congestion branch shows on its own. In top2-random the reference model also flags packets that adaptive routing sends Valiant, because it routes every packet minimally. The adaptive reference model is later work. |
-| No top-level congestion tests | The metric terms, weights, saturation, field and count-0 messages are tested in unit-col, and the broadcast and field are checked by assertions in every top-level test. No top-level test sets the congestion registers yet. |
 | Requirement figures not measured | Zero-load latency, uniform throughput and the hot-spot wait need the full-size model. A full-size Verilator build of mr_top with the checkers needs more than the machine's 24 GB. Hierarchical verilation of the tile logic fits in 3.3 GB, but the tile checker reaches into those blocks, which hierarchical mode does not allow. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
 | No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf next-pointer chase (512 to 1 mux in a one-cycle loop), the mr_col charge path into the mr_tx counters, the mr_tile lone-start path, and the one-stage sum of every lane of a column for the metric. |
@@ -134,7 +132,7 @@ and in dv/known_failures.txt.
 | Single flow below link rate | top2-flow fails: one input to one output VC reaches 0.25, 0.50, 0.75, 0.995 and 0.64 of link rate for 1, 2, 3, 4 and 9 flits against 0.9 for two flits and more. |
 | Credit message one cycle into a link drop | A credit message that mr_rx hands to mr_tx in the cycle link_up falls leaves on out_cr one cycle later, while the port is down. top2-out-down with seeds 3, 4, 5 and 7 and top2-in-down with seed 3 fail on it. These seeds are not in the test list. |
 | Six mutants survive | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. |
-| Missing tests | An ordered pair with saturated ages (review R2), a hot spot with a late-starting input (review S3), and the top-level tests at TILE_DIM 4 and 8 are not in the test list. |
+| Missing tests | A hot spot with a late-starting input (review S3) and the top-level tests at TILE_DIM 4 and 8 are not in the test list. The ordered pair with saturated ages (review R2) is part of top2-ordered-adaptive. |
 
 ## Layout
 
