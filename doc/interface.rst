@@ -288,8 +288,10 @@ A packet may take a Valiant route through an intermediate group instead of
 its minimal route. The choice is made at the source switch (a head on an
 endpoint input) and may be revised once at the first local hop (a head on a
 local input at level 0 that is minimal, not ordered and not revised). At
-both places a packet is adaptive when dst_group is not G, it is not ordered
-and GROUP_COUNT is 3 or more. Every other packet follows section 5.2.
+both places a packet is adaptive when dst_group is not G, it is not ordered,
+its nonminimal bit is clear and GROUP_COUNT is 3 or more. Every other packet
+follows section 5.2 with the routing fields it arrived with, also a head on an
+endpoint input that already has nonminimal set.
 
 An adaptive packet has up to four candidates:
 
@@ -299,6 +301,13 @@ An adaptive packet has up to four candidates:
   dst_group, below GROUP_COUNT and distinct, each with the port that section
   5.2 takes from the group table entry of I and the hop count of that entry
   plus h.
+
+With three groups only one intermediate group is legal, so a packet has at
+most one Valiant candidate. An adaptive packet with no usable minimal port is
+dropped as unroutable, as in section 5.2. The chosen port then takes its
+level by section 5.3, and a Valiant choice whose port gives no legal level is
+dropped like any other packet. A Valiant candidate is kept as an alternate
+route only when its port gives a legal level.
 
 The cost of a candidate is the congestion metric of its port (section 8)
 times its hop count, and a Valiant candidate adds ADAPT_BIAS. The best
@@ -320,7 +329,8 @@ LFSR_SEED and on the idle cycles of the input, so which legal intermediate
 group a packet gets is not specified. Masked ports and ports with role off
 never become candidates. CNT_NONMIN of the input counts every packet that
 this switch sends nonminimally (routed Valiant here, or moved to its
-alternate), and CNT_REVISED counts those that were revised here.
+alternate), and CNT_REVISED counts those that were revised here. A packet
+that is dropped is not counted.
 
 5.6 Re-route on a starved output
 --------------------------------
@@ -467,7 +477,7 @@ Offset   Name             Acc   Reset     Fields
 
 Roles are 0 endpoint, 1 local, 2 global and 3 off, port n in bits 2n+1:2n of
 its register. Fields for ports that do not exist on a reduced build read as
-zero and ignore writes.
+zero and ignore writes, in PORT_ROLE, PORT_MASK and CONG_SEL alike.
 
 A table entry has this format. In the group table, 5:0 is port0, 7 valid0,
 13:8 port1, 15 valid1 and 17:16 the minimal hop count. In the switch and
@@ -535,14 +545,20 @@ with the four shifts of METRIC_WEIGHT. Every input sees the metric of every
 output at most four cycles after the event that changed a term.
 
 The congestion field that port p sends on out_cr_cong is the largest metric,
-divided by 16, among the selected outputs. The outputs are selected by
-CONG_SEL when CONG_CTRL bit 16 is set, otherwise they are the ports whose
-role is global. The field is 0 when no output is selected. Every credit
+divided by 16, among the selected outputs that are up. The outputs are
+selected by CONG_SEL when CONG_CTRL bit 16 is set, otherwise they are the
+ports whose role is global. A down port is left out because its metric stays
+high until its neighbor advertises again. The field is 0 when no up output
+is selected. The field that a message can carry follows an event that
+changes a metric by five cycles, and a write to the selection registers by
+four cycles. Every credit
 message carries the field. When the field differs from the last one sent on
 an up port and the CONG_CTRL interval has passed since that port's last
 message, the port sends a message with count 0, VC 0 and pool 0, so a
 neighbor that gets no credits still sees the change. With an interval of 0
 the message goes out in the first cycle in which no credit message is due.
+The last field sent counts as 0 while the port is down, so after link-up a
+nonzero field goes out with the first message.
 
 9 Reset
 =======

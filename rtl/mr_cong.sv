@@ -20,11 +20,13 @@ module mr_cong
   metric_t                 metric   [NUM_PORTS];
   field_t                  out_field[NUM_PORTS];
   logic    [NUM_PORTS-1:0] sel_q;
+  logic    [NUM_PORTS-1:0] port_up;
 
   // The field is the metric divided by 16, its upper bits.
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_metric
     assign metric[o]    = cong[o].metric;
     assign out_field[o] = cong[o].metric[METRIC_BITS-1-:CONG_BITS];
+    assign port_up[o]   = cong[o].up;
   end
 
   always_ff @(posedge clk) begin
@@ -32,7 +34,8 @@ module mr_cong
       sel_q <= '0;
     end else begin
       for (int o = 0; o < NUM_PORTS; o++) begin
-        sel_q[o] <= cfg.cong_use_sel ? cfg.cong_sel[o] : (mr_role_e'(cfg.roles[o]) == ROLE_GLOBAL);
+        sel_q[o] <= port_up[o]
+            && (cfg.cong_use_sel ? cfg.cong_sel[o] : (mr_role_e'(cfg.roles[o]) == ROLE_GLOBAL));
       end
     end
   end

@@ -41,8 +41,8 @@ module mr_cong_chk
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_metric
     assign metric[o] = cong[o].metric;
-    assign selected[o] = cfg.cong_use_sel ? cfg.cong_sel[o]
-        : (mr_role_e'(cfg.roles[o]) == ROLE_GLOBAL);
+    assign selected[o] = cong[o].up
+        && (cfg.cong_use_sel ? cfg.cong_sel[o] : (mr_role_e'(cfg.roles[o]) == ROLE_GLOBAL));
   end
 
   always_comb begin

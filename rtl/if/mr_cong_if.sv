@@ -8,6 +8,9 @@ interface mr_cong_if;
   // this port's output metric, registered in mr_tx
   logic [METRIC_BITS-1:0]                  metric;
 
+  // this port is up, so its metric counts for the field
+  logic                                    up;
+
   // every output's metric as seen by this port's input, at most four cycles
   // after the event that changed it
   logic [  NUM_PORTS-1:0][METRIC_BITS-1:0] metrics;
@@ -15,9 +18,9 @@ interface mr_cong_if;
   // congestion field for this port's credit messages
   logic [  CONG_BITS-1:0]                  field;
 
-  modport tx(output metric, input field);
+  modport tx(output metric, output up, input field);
 
-  modport cong(input metric, output metrics, output field);
+  modport cong(input metric, input up, output metrics, output field);
 
   modport adapt(input metrics);
 endinterface
