@@ -178,7 +178,10 @@ stays asserted until link_up[p] has been seen low, so both ends of every link
 retrain. Port p is up from the cycle link_up[p] is seen high after that until
 the cycle it is seen low. While a port is down its input takes no flits, its
 credit counters are zero and it returns no credits. Flits and credits that
-arrive while the port is down are ignored.
+arrive while the port is down are ignored. A credit message that arrives in
+the cycle in which link_up is first seen high counts. Because out_cr is
+driven from a register, a credit message can still leave in the cycle in
+which link_up is first seen low, and the link layer drops it.
 
 When a port comes up its input advertises credits as in section 4.1, and its
 output starts from zero counters and waits for the neighbor's advertisement.

@@ -92,6 +92,7 @@ module mr_rx
   assign link_reset    = link_reset_q || !rst_n;
   assign cfg.port_up   = port_up_q;
   assign crret.port_up = port_up_q;
+  assign crret.port_up_next = port_up_d;
 
   // --------------------------------------------------------------------------
   // Per-VC packet state

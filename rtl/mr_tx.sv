@@ -36,10 +36,16 @@ module mr_tx
   localparam logic [SUM_BITS-1:0] CREDIT_MAX = SUM_BITS'(IBUF_FLITS);
 
   logic port_up;
+  logic link_live;
 
   // The allocator sees the link state in the same cycle as this unit.
   assign port_up        = crret.port_up;
   assign credit.port_up = crret.port_up;
+
+  // Credits arriving in the cycle link_up rises must count and nothing may
+  // leave on out_cr once it has fallen, so the credit side follows the link
+  // state one cycle ahead of port_up.
+  assign link_live      = crret.port_up_next;
 
   // --------------------------------------------------------------------------
   // Output stage
@@ -213,7 +219,7 @@ module mr_tx
   logic                   shared_over;
   logic                   ret_valid;
 
-  assign ret_valid = in_cr_valid && port_up;
+  assign ret_valid = in_cr_valid && link_live;
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -252,7 +258,7 @@ module mr_tx
         res_q[v] <= '0;
       end
       shared_q <= '0;
-    end else if (!port_up) begin
+    end else if (!link_live) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         res_q[v] <= '0;
       end
@@ -274,7 +280,7 @@ module mr_tx
   mr_tx_metric u_metric (
       .clk       (clk),
       .rst_n     (rst_n),
-      .port_up   (port_up),
+      .port_up   (link_live),
       .weight    (cfg.metric_weight),
       .credit_ref(cfg.credit_ref),
       .unsent    (credit.unsent),
@@ -372,7 +378,7 @@ module mr_tx
   // loaded now leaves gap_q + 1 cycles after it.
   assign gap_passed = (GAP_BITS'(gap_q) + 1'b1) >= GAP_BITS'(cfg.cong_interval);
   assign zero_due   = port_up && !crret.valid && (cong.field != sent_cong_q) && gap_passed;
-  assign cr_load    = crret.valid || zero_due;
+  assign cr_load    = (crret.valid || zero_due) && link_live;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

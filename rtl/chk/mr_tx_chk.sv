@@ -8,6 +8,7 @@ module mr_tx_chk
     input logic                     clk,
     input logic                     rst_n,
     input logic                     port_up,
+    input logic                     port_up_next,
     input logic [  CREDIT_BITS-1:0] cnt_res     [NUM_VCS],
     input logic [  CREDIT_BITS-1:0] cnt_shared,
     input logic                     charge_valid,
@@ -60,7 +61,7 @@ module mr_tx_chk
     else $error("%m: VC %0d reserve counter past the limit", v);
 
     a_res_down :
-    assert property (@(posedge clk) disable iff (!rst_n) !port_up |=> cnt_res[v] == '0)
+    assert property (@(posedge clk) disable iff (!rst_n) !port_up_next |=> cnt_res[v] == '0)
     else $error("%m: VC %0d reserve counter not held at zero", v);
   end
 
@@ -69,7 +70,7 @@ module mr_tx_chk
   else $error("%m: shared counter past the limit");
 
   a_shared_down :
-  assert property (@(posedge clk) disable iff (!rst_n) !port_up |=> cnt_shared == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) !port_up_next |=> cnt_shared == '0)
   else $error("%m: shared counter not held at zero");
 
   // --------------------------------------------------------------------------
@@ -160,7 +161,7 @@ module mr_tx_chk
   // A message that mr_rx did not hand over carries only the congestion field.
   a_cr_pass :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 $past(
-      cr_valid
+      cr_valid && port_up_next
   ) |-> out_cr_valid && (out_cr_vc == $past(
       cr_vc
   )) && (out_cr_pool == $past(
@@ -176,12 +177,17 @@ module mr_tx_chk
   ) |-> out_cr_count == '0)
   else $error("%m: credit message with credits that were not returned");
 
+  a_cr_down :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 out_cr_valid |-> $past(port_up_next))
+  else $error("%m: credit message after the link went down");
+
 endmodule
 
 bind mr_tx mr_tx_chk u_mr_tx_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .port_up     (crret.port_up),
+    .port_up_next(crret.port_up_next),
     .cnt_res     (credit.cnt_res),
     .cnt_shared  (credit.cnt_shared),
     .charge_valid(credit.charge_valid),

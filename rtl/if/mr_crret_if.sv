@@ -11,8 +11,25 @@ interface mr_crret_if;
   logic [CR_COUNT_BITS-1:0] count;
   logic                     ready;
   logic                     port_up;
+  logic                     port_up_next;
 
-  modport rx(output valid, output vc, output pool, output count, input ready, output port_up);
+  modport rx(
+      output valid,
+      output vc,
+      output pool,
+      output count,
+      input ready,
+      output port_up,
+      output port_up_next
+  );
 
-  modport tx(input valid, input vc, input pool, input count, output ready, input port_up);
+  modport tx(
+      input valid,
+      input vc,
+      input pool,
+      input count,
+      output ready,
+      input port_up,
+      input port_up_next
+  );
 endinterface

@@ -23,6 +23,9 @@ module tb_col;
   mr_out_if out_if ();
   mr_cfg_if cfg_if ();
   mr_crret_if crret_if ();
+
+  // The link changes only on port_up here, never a cycle ahead of it.
+  assign crret_if.port_up_next = crret_if.port_up;
   mr_cong_if cong_if ();
 
   logic                     out_valid;
