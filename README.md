@@ -128,9 +128,7 @@ and in dv/known_failures.txt.
 | No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf next-pointer chase (512 to 1 mux in a one-cycle loop), the mr_col charge path into the mr_tx counters, the mr_tile lone-start path, and the one-stage sum of every lane of a column for the metric. |
 | One-flit packets run below link rate | A single flow of one-flit packets gets about half the link, because a lane is granted at most every four cycles (three cycles of blackout). The input window turns over at about 0.8 packets per cycle. Two-flit packets reach full rate. |
 | COL_BUF_FLITS is not sized by measurement | The column buffers hold 12 flits. The uniform throughput test must confirm this. |
-| Credits in the first cycle of link-up are lost | mr_rx raises port_up one cycle after link_up rises, so mr_tx ignores a credit message in the first cycle that link_up is high. The testbench neighbor may advertise in that cycle, and the VC or pool whose advertisement is lost has no credits until the link goes down and up again. top2-credit-shared-s4 fails this way, as do seeds 5 and 7 of credit-cross, seed 7 of credit-race and seeds 7 and 11 of credit-shared. The interface specification (section 4.3, "up from the cycle link_up is seen high") must state which cycle is meant before the RTL or the testbench is changed. |
 | Single flow below link rate | top2-flow fails: one input to one output VC reaches 0.25, 0.50, 0.75, 0.995 and 0.64 of link rate for 1, 2, 3, 4 and 9 flits against 0.9 for two flits and more. |
-| Credit message one cycle into a link drop | A credit message that mr_rx hands to mr_tx in the cycle link_up falls leaves on out_cr one cycle later, while the port is down. top2-out-down with seeds 3, 4, 5 and 7 and top2-in-down with seed 3 fail on it. These seeds are not in the test list. |
 | Six mutants survive | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. |
 | Missing tests | A hot spot with a late-starting input (review S3) and the top-level tests at TILE_DIM 4 and 8 are not in the test list. The ordered pair with saturated ages (review R2) is part of top2-ordered-adaptive. |
 
