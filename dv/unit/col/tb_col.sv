@@ -1334,7 +1334,7 @@ module tb_col;
       up_now  = link_want;
       crret_if.port_up <= link_want;
       out_ready        <= !ready_low && !chance(stall_permille);
-      crret_if.valid   <= chance(crret_permille);
+      crret_if.valid   <= link_want && chance(crret_permille);
       crret_if.vc      <= VC_BITS'($urandom);
       crret_if.pool    <= 1'($urandom);
       crret_if.count   <= CR_COUNT_BITS'(pick(1, 15));
