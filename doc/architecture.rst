@@ -88,6 +88,10 @@ mr_ibuf pulses free_valid once for every slot it releases, with the VC and
 pool tag that the flit was written with. A slot is released after its flit has
 been read for dispatch or when its packet is dropped.
 
+mr_ibuf takes a write in every cycle from the first cycle after reset. A slot
+whose free_valid pulse is in cycle t can take a flit again from cycle t + 1,
+so mr_rx may write into a full buffer in the cycle after it sees the pulse.
+
 2.2 Route pipeline (mr_rtreq_if, mr_rtres_if)
 ---------------------------------------------
 
@@ -316,11 +320,16 @@ The stores and their organization are listed below.
 ======================  ========  ==========================================
 Store                   Per       Organization
 ======================  ========  ==========================================
-Input flit RAM          port      512 x 256, mr_ram_1r1w, one write and one
+Input flit RAM          port      mr_ram_1r1w, 512 x 256, one write and one
                                   read every cycle
-Slot sideband, next     port      Flops
-pointers, free list
-Packet descriptors      port      Flops, indexed by head slot
+Slot sideband           port      mr_ram_1r1w, 512 x 3 (tail, err, pool),
+                                  written with the flit
+Slot links              port      mr_ram_1r1w, 512 x 10 (next slot, cut)
+Free list               port      mr_ram_1r1w, 512 x 9, with a fill counter
+                                  and two staging flops
+Packet descriptors      port      mr_ram_1r1w, 512 x 39 (length, route),
+                                  indexed by head slot
+Window wait lists       port      mr_ram_1r1w, 512 x 9, indexed by head slot
 Group table             port      mr_ram_1r1w, 1024 x 18 (two banks)
 Switch, endpoint        port      Flops, two banks
 tables
@@ -330,4 +339,60 @@ Column buffers          output    Flops, one FIFO per (tile row, class)
 ======================  ========  ==========================================
 
 mr_ram_1r1w has a registered read. A read of the address that is written in
-the same cycle returns undefined data on the macros, so no unit does it.
+the same cycle returns undefined data on the macros, so no unit does it. The
+behavioral model returns the old word instead, so in mr_ibuf the bound
+checker asserts the rule for each of its six RAMs.
+
+7.1 Slot allocation
+-------------------
+
+After reset a fill counter hands out slots 0 to 511 in order. A released slot
+goes to the free list, a FIFO in RAM with two staging flops in front of it,
+and slots are taken from the free list once the counter has handed out all
+512. No RAM is loaded at reset, so the port takes a flit and advertises its
+credits from the first cycle after reset as usual. A released slot goes
+straight into staging while there is room, so it can be written again in the
+cycle after its free_valid pulse even when the buffer is full.
+
+7.2 Links
+---------
+
+The flit and its sideband are written in the cycle of intake. The link word
+of a slot is written once, one cycle later, by the next flit of the same
+packet (next slot) or by a truncation that ends the packet after that slot
+(cut). A head writes no word. For every VC the write side keeps the last
+stored slot and whether its word is still to come.
+
+A truncation waits in a per-VC register until the link RAM write port is
+free. The port is free at the latest when the next head of that VC is in the
+write stage, because heads write no word, and that VC goes first in that
+cycle. A VC therefore holds at most one waiting truncation.
+
+7.3 Read engine
+---------------
+
+The read engine holds one slot at a time. When it moves to a slot, it reads
+the flit, the sideband and the link word of that slot in the same cycle, so a
+packet streams at one flit per cycle. The chase loop runs from the link RAM
+output through the slot multiplexers back to the RAM addresses in one
+cycle and contains no flop array.
+
+A link word is read from the RAM only when it was written in an earlier
+cycle. When the engine has caught up with the write side, the word of its
+slot does not exist yet and the engine waits. It takes the word from the
+write stage, or a waiting truncation from its register, in the cycle it
+appears, and moves on in the next cycle. A flit that the engine waits for is
+on the row bus four cycles after its intake.
+
+7.4 Descriptors and wait lists
+------------------------------
+
+The route result is written to the descriptor RAM at its head slot, together
+with the head length, which waits for it in the route FIFO. A packet that
+finds the window of its VC full is queued on a wait list linked through the
+wait RAM. Both RAMs are read when the window fill picks a packet, one cycle
+before the packet enters the window. A result or list link that is written in
+that cycle is kept in a staging flop, and a result that comes in the cycle
+the packet enters is taken from the route bus. A packet never enters the
+window from its wait list before its route result, because results come
+three cycles after the head and the fill takes at least as long.

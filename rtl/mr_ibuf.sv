@@ -24,15 +24,21 @@ module mr_ibuf
   logic         [    VC_BITS-1:0] open_vc;
   logic         [   LEN_BITS-1:0] open_length;
 
+  logic                           look_valid;
+  logic                           look_new;
   logic         [  SLOT_BITS-1:0] look_slot;
-  logic         [  SLOT_BITS-1:0] look_next;
-  logic                           look_linked;
-  logic                           look_tail;
-  logic                           look_cut;
-  logic                           look_err;
+  logic         [    VC_BITS-1:0] look_vc;
+  logic                           link_valid;
+  logic         [  SLOT_BITS-1:0] link_next;
+  logic                           link_cut;
+  logic                           side_tail;
+  logic                           side_err;
+  logic                           side_pool;
   logic                           release_valid;
+  logic         [  SLOT_BITS-1:0] release_slot;
+  logic         [    VC_BITS-1:0] release_vc;
+  logic                           release_pool;
   logic                           rd_en;
-  logic         [  SLOT_BITS-1:0] rd_addr;
   logic         [ FLIT_WIDTH-1:0] rd_data;
 
   logic         [NUM_ENTRIES-1:0] entry_valid;
@@ -87,15 +93,21 @@ module mr_ibuf
       .open_slot    (open_slot),
       .open_vc      (open_vc),
       .open_length  (open_length),
+      .look_valid   (look_valid),
+      .look_new     (look_new),
       .look_slot    (look_slot),
-      .look_next    (look_next),
-      .look_linked  (look_linked),
-      .look_tail    (look_tail),
-      .look_cut     (look_cut),
-      .look_err     (look_err),
+      .look_vc      (look_vc),
+      .link_valid   (link_valid),
+      .link_next    (link_next),
+      .link_cut     (link_cut),
+      .side_tail    (side_tail),
+      .side_err     (side_err),
+      .side_pool    (side_pool),
       .release_valid(release_valid),
+      .release_slot (release_slot),
+      .release_vc   (release_vc),
+      .release_pool (release_pool),
       .rd_en        (rd_en),
-      .rd_addr      (rd_addr),
       .rd_data      (rd_data)
   );
 
@@ -192,15 +204,21 @@ module mr_ibuf
       .queue_space  (queue_space),
       .engine_idle  (engine_idle),
       .queue_empty  (queue_empty),
+      .look_valid   (look_valid),
+      .look_new     (look_new),
       .look_slot    (look_slot),
-      .look_next    (look_next),
-      .look_linked  (look_linked),
-      .look_tail    (look_tail),
-      .look_cut     (look_cut),
-      .look_err     (look_err),
+      .look_vc      (look_vc),
+      .link_valid   (link_valid),
+      .link_next    (link_next),
+      .link_cut     (link_cut),
+      .side_tail    (side_tail),
+      .side_err     (side_err),
+      .side_pool    (side_pool),
       .release_valid(release_valid),
+      .release_slot (release_slot),
+      .release_vc   (release_vc),
+      .release_pool (release_pool),
       .rd_en        (rd_en),
-      .rd_addr      (rd_addr),
       .rd_data      (rd_data),
       .flit_valid   (flit_valid),
       .flit         (flit),

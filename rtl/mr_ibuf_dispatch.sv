@@ -33,18 +33,28 @@ module mr_ibuf_dispatch
     output logic engine_idle,
     output logic queue_empty,
 
-    // slot lookup and release
+    // slot held in the next cycle
+    output logic                 look_valid,
+    output logic                 look_new,
     output logic [SLOT_BITS-1:0] look_slot,
-    input  logic [SLOT_BITS-1:0] look_next,
-    input  logic                 look_linked,
-    input  logic                 look_tail,
-    input  logic                 look_cut,
-    input  logic                 look_err,
+    output logic [  VC_BITS-1:0] look_vc,
+
+    // link and sideband of the held slot
+    input logic                 link_valid,
+    input logic [SLOT_BITS-1:0] link_next,
+    input logic                 link_cut,
+    input logic                 side_tail,
+    input logic                 side_err,
+    input logic                 side_pool,
+
+    // release of the held slot
     output logic                 release_valid,
+    output logic [SLOT_BITS-1:0] release_slot,
+    output logic [  VC_BITS-1:0] release_vc,
+    output logic                 release_pool,
 
     // flit read
     output logic                  rd_en,
-    output logic [ SLOT_BITS-1:0] rd_addr,
     input  logic [FLIT_WIDTH-1:0] rd_data,
 
     // row bus
@@ -60,8 +70,8 @@ module mr_ibuf_dispatch
     output mr_ev_t ibuf_ev
 );
 
-  // The alternate route and input VC travel with the packet but are not
-  // read here in this release.
+  // The alternate route travels with the packet but is not read here in
+  // this release.
   /* verilator lint_off UNUSEDSIGNAL */
   typedef struct packed {
     logic [SLOT_BITS-1:0] slot;
@@ -116,22 +126,26 @@ module mr_ibuf_dispatch
   // --------------------------------------------------------------------------
   // Read engine
   // --------------------------------------------------------------------------
-  // prev_q is the last slot read. It stays allocated until its successor is
-  // linked or the packet ends, because the write side still links to it.
-  // fresh_q is set in the cycle after a read, when the lookup gives that
-  // flit's tail and err for the row bus.
+  // slot_q is the slot read last. It stays allocated until its link word is
+  // seen, because the write side may still link to it. new_q is set in the
+  // cycle after the engine moved to a slot, when the sideband of that flit
+  // is on hand. A slot is a tail only then, so the pool is kept for later.
   logic                  active_q;
-  // The running packet's read position is prev_q, so its head slot is not read.
+  // The running packet's read position is slot_q, so its head slot is not
+  // read again.
   /* verilator lint_off UNUSEDSIGNAL */
   pkt_t                  cur_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ SLOT_BITS-1:0] prev_q;
-  logic                  fresh_q;
+  logic [ SLOT_BITS-1:0] slot_q;
+  logic                  new_q;
+  logic                  pool_q;
   logic [FLITS_BITS-1:0] remain_q;
   logic                  r1_valid_q;
   logic                  r1_head_q;
 
   logic                  cur_drop;
+  logic                  slot_tail;
+  logic                  slot_cut;
   logic                  end_seen;
   logic                  link_seen;
   logic                  extra;
@@ -142,14 +156,19 @@ module mr_ibuf_dispatch
   logic                  start_drop;
   logic [FLITS_BITS-1:0] unused_room;
 
-  assign look_slot     = prev_q;
   assign cur_drop      = is_drop(cur_q.down, cur_q.route.drop);
-  assign end_seen      = active_q && (look_tail || look_cut);
-  assign link_seen     = active_q && !end_seen && look_linked;
+  assign slot_tail     = new_q && side_tail;
+  assign slot_cut      = link_valid && link_cut && !slot_tail;
+  assign end_seen      = active_q && (slot_tail || slot_cut);
+  assign link_seen     = active_q && !end_seen && link_valid;
+
   assign release_valid = end_seen || link_seen;
+  assign release_slot  = slot_q;
+  assign release_vc    = cur_q.route.in_vc;
+  assign release_pool  = new_q ? side_pool : pool_q;
 
   // A truncation seen after the last stored flit left needs a closing flit.
-  assign extra         = end_seen && !fresh_q && !cur_drop;
+  assign extra         = end_seen && !new_q && !cur_drop;
 
   assign can_start     = !active_q || end_seen;
   assign start_queue   = can_start && (queue_count_q != '0);
@@ -157,8 +176,12 @@ module mr_ibuf_dispatch
   assign start_pkt     = start_queue ? queue_q[queue_rd_q] : fast_pkt;
   assign start_drop    = is_drop(start_pkt.down, start_pkt.route.drop);
 
+  assign look_valid    = start || (active_q && !end_seen);
+  assign look_new      = start || link_seen;
+  assign look_slot     = start ? start_pkt.slot : (link_seen ? link_next : slot_q);
+  assign look_vc       = start ? start_pkt.route.in_vc : cur_q.route.in_vc;
+
   assign rd_en         = (link_seen && !cur_drop) || (start && !start_drop);
-  assign rd_addr       = start ? start_pkt.slot : look_next;
   assign engine_idle   = !active_q;
 
   // remain_q counts the reserved row buffer flits not yet sent
@@ -168,8 +191,9 @@ module mr_ibuf_dispatch
     if (!rst_n) begin
       active_q   <= 1'b0;
       cur_q      <= '0;
-      prev_q     <= '0;
-      fresh_q    <= 1'b0;
+      slot_q     <= '0;
+      new_q      <= 1'b0;
+      pool_q     <= 1'b0;
       remain_q   <= '0;
       r1_valid_q <= 1'b0;
       r1_head_q  <= 1'b0;
@@ -177,20 +201,20 @@ module mr_ibuf_dispatch
       if (start) begin
         active_q <= 1'b1;
         cur_q    <= start_pkt;
-        prev_q   <= start_pkt.slot;
-        fresh_q  <= 1'b1;
+        slot_q   <= start_pkt.slot;
         remain_q <= FLITS_BITS'(start_pkt.length);
       end else if (end_seen) begin
         active_q <= 1'b0;
-        fresh_q  <= 1'b0;
       end else if (link_seen) begin
-        prev_q   <= look_next;
-        fresh_q  <= 1'b1;
+        slot_q   <= link_next;
         remain_q <= remain_q - 1'b1;
-      end else begin
-        fresh_q <= 1'b0;
       end
 
+      if (new_q) begin
+        pool_q <= side_pool;
+      end
+
+      new_q      <= look_new;
       r1_valid_q <= rd_en;
       r1_head_q  <= start && !start_drop;
     end
@@ -247,8 +271,8 @@ module mr_ibuf_dispatch
         flit_d.data[HEAD_BITS-1:0] = head_out;
       end
       flit_d.head = r1_head_q;
-      flit_d.tail = look_tail || look_cut;
-      flit_d.err  = look_err || look_cut;
+      flit_d.tail = slot_tail || slot_cut;
+      flit_d.err  = side_err || slot_cut;
     end else begin
       flit_d.tail = 1'b1;
       flit_d.err  = 1'b1;

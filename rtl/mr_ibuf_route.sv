@@ -40,25 +40,30 @@ module mr_ibuf_route
   // Route pending FIFO
   // --------------------------------------------------------------------------
   // Results come three cycles after the head is written, so at most three
-  // heads wait here.
+  // heads wait here. The head length waits with its slot, so the descriptor
+  // is written once, with the result.
   localparam int PEND_DEPTH = 4;
   localparam int PEND_BITS = 2;
 
   logic [SLOT_BITS-1:0] pend_slot_q[PEND_DEPTH];
+  logic [LEN_BITS-1:0] pend_length_q[PEND_DEPTH];
   logic [PEND_BITS-1:0] pend_rd_q;
   logic [PEND_BITS-1:0] pend_wr_q;
+  logic [LEN_BITS-1:0] result_length;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < PEND_DEPTH; i++) begin
-        pend_slot_q[i] <= '0;
+        pend_slot_q[i]   <= '0;
+        pend_length_q[i] <= '0;
       end
       pend_rd_q <= '0;
       pend_wr_q <= '0;
     end else begin
       if (open_valid) begin
-        pend_slot_q[pend_wr_q] <= open_slot;
-        pend_wr_q              <= pend_wr_q + 1'b1;
+        pend_slot_q[pend_wr_q]   <= open_slot;
+        pend_length_q[pend_wr_q] <= open_length;
+        pend_wr_q                <= pend_wr_q + 1'b1;
       end
       if (rtres.valid) begin
         pend_rd_q <= pend_rd_q + 1'b1;
@@ -66,41 +71,10 @@ module mr_ibuf_route
     end
   end
 
-  assign result_valid = rtres.valid;
-  assign result_slot  = pend_slot_q[pend_rd_q];
-  assign result_route = rtres.route;
-
-  // --------------------------------------------------------------------------
-  // Packet descriptors
-  // --------------------------------------------------------------------------
-  // Route, length and the wait list link are payload written before they are
-  // read, so only the routed flag is reset.
-  mr_route_t                 desc_route_q [IBUF_FLITS];
-  logic                      desc_routed_q[IBUF_FLITS];
-  logic      [ LEN_BITS-1:0] desc_length_q[IBUF_FLITS];
-  logic      [SLOT_BITS-1:0] wait_next_q  [IBUF_FLITS];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      desc_routed_q <= '{default: 1'b0};
-    end else begin
-      if (open_valid) begin
-        desc_routed_q[open_slot] <= 1'b0;
-      end
-      if (rtres.valid) begin
-        desc_routed_q[result_slot] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (open_valid) begin
-      desc_length_q[open_slot] <= open_length;
-    end
-    if (rtres.valid) begin
-      desc_route_q[result_slot] <= rtres.route;
-    end
-  end
+  assign result_valid  = rtres.valid;
+  assign result_slot   = pend_slot_q[pend_rd_q];
+  assign result_length = pend_length_q[pend_rd_q];
+  assign result_route  = rtres.route;
 
   // --------------------------------------------------------------------------
   // Free window places
@@ -124,28 +98,44 @@ module mr_ibuf_route
   // Window fill
   // --------------------------------------------------------------------------
   // A VC whose window is full queues its packets on a wait list linked
-  // through wait_next. Stage A takes the oldest waiting packet of one VC and
-  // stage B writes it into the window with its descriptor. The VC's list
-  // head is known again only after stage B, so one VC fills at most every
-  // other cycle.
-  logic [SLOT_BITS-1:0] wait_head_q  [NUM_VCS];
-  logic [SLOT_BITS-1:0] wait_tail_q  [NUM_VCS];
-  logic [  NUM_VCS-1:0] wait_any_q;
+  // through the wait RAM. Stage A takes the oldest waiting packet of one VC
+  // and reads its descriptor and list link, and stage B writes it into the
+  // window. The VC's list head is known again only after stage B, so one VC
+  // fills at most every other cycle.
+  typedef struct packed {
+    logic [LEN_BITS-1:0] length;
+    mr_route_t           route;
+  } desc_t;
 
-  logic                 fill_valid_q;
-  logic [  VC_BITS-1:0] fill_vc_q;
-  logic [ WIN_BITS-1:0] fill_place_q;
-  logic [SLOT_BITS-1:0] fill_slot_q;
-  logic [  VC_BITS-1:0] fill_rr_q;
+  logic  [SLOT_BITS-1:0] wait_head_q     [NUM_VCS];
+  logic  [SLOT_BITS-1:0] wait_tail_q     [NUM_VCS];
+  logic  [  NUM_VCS-1:0] wait_any_q;
 
-  logic [  NUM_VCS-1:0] fill_ok;
-  logic [  NUM_VCS-1:0] fill_after;
-  logic [  NUM_VCS-1:0] fill_from;
-  logic                 pick_valid;
-  logic [  VC_BITS-1:0] pick_vc;
-  logic                 direct;
-  logic                 append;
-  logic                 bypass;
+  logic                  fill_valid_q;
+  logic  [  VC_BITS-1:0] fill_vc_q;
+  logic  [ WIN_BITS-1:0] fill_place_q;
+  logic  [SLOT_BITS-1:0] fill_slot_q;
+  logic  [  VC_BITS-1:0] fill_rr_q;
+  logic                  fill_desc_hit_q;
+  desc_t                 fill_desc_q;
+  logic                  fill_next_hit_q;
+  logic  [SLOT_BITS-1:0] fill_next_q;
+
+  logic  [  NUM_VCS-1:0] fill_ok;
+  logic  [  NUM_VCS-1:0] fill_after;
+  logic  [  NUM_VCS-1:0] fill_from;
+  logic                  pick_valid;
+  logic  [  VC_BITS-1:0] pick_vc;
+  logic  [SLOT_BITS-1:0] pick_slot;
+  logic                  direct;
+  logic                  append;
+  logic                  link_we;
+  logic  [SLOT_BITS-1:0] link_wa;
+  logic                  bypass;
+  desc_t                 desc_in;
+  desc_t                 desc_out;
+  desc_t                 fill_desc;
+  logic  [SLOT_BITS-1:0] wait_next;
 
   // stage A choice, round-robin after the last VC filled
   always_comb begin
@@ -165,28 +155,83 @@ module mr_ibuf_route
     end
   end
 
+  assign pick_slot = wait_head_q[pick_vc];
+
   // A head goes straight into the window when its VC has nothing waiting and
   // the window write is not taken by stage B.
-  assign direct = open_valid && !wait_any_q[open_vc] && (place_free[open_vc] != '0)
+  assign direct    = open_valid && !wait_any_q[open_vc] && (place_free[open_vc] != '0)
                   && !fill_valid_q;
   assign append = open_valid && !direct;
+  assign link_we = append && wait_any_q[open_vc];
+  assign link_wa = wait_tail_q[open_vc];
   assign bypass = rtres.valid && (result_slot == fill_slot_q);
+
+  // --------------------------------------------------------------------------
+  // Descriptor and wait RAMs
+  // --------------------------------------------------------------------------
+  // Both are read in stage A. A word written in that same cycle is kept in
+  // a flop for stage B instead, and a result that comes in stage B itself
+  // is taken from the route bus.
+  assign desc_in.length = result_length;
+  assign desc_in.route = rtres.route;
+
+  mr_ram_1r1w #(
+      .DEPTH(IBUF_FLITS),
+      .WIDTH($bits(desc_t))
+  ) u_desc (
+      .clk    (clk),
+      .wr_en  (rtres.valid),
+      .wr_addr(result_slot),
+      .wr_data(desc_in),
+      .rd_en  (pick_valid && !(rtres.valid && (result_slot == pick_slot))),
+      .rd_addr(pick_slot),
+      .rd_data(desc_out)
+  );
+
+  mr_ram_1r1w #(
+      .DEPTH(IBUF_FLITS),
+      .WIDTH(SLOT_BITS)
+  ) u_wait (
+      .clk    (clk),
+      .wr_en  (link_we),
+      .wr_addr(link_wa),
+      .wr_data(open_slot),
+      .rd_en  (pick_valid && !(link_we && (link_wa == pick_slot))),
+      .rd_addr(pick_slot),
+      .rd_data(wait_next)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fill_valid_q <= 1'b0;
-      fill_vc_q    <= '0;
-      fill_place_q <= '0;
-      fill_slot_q  <= '0;
-      fill_rr_q    <= '0;
+      fill_valid_q    <= 1'b0;
+      fill_vc_q       <= '0;
+      fill_place_q    <= '0;
+      fill_slot_q     <= '0;
+      fill_rr_q       <= '0;
+      fill_desc_hit_q <= 1'b0;
+      fill_next_hit_q <= 1'b0;
     end else begin
       fill_valid_q <= pick_valid;
       if (pick_valid) begin
-        fill_vc_q    <= pick_vc;
-        fill_place_q <= place_first[pick_vc];
-        fill_slot_q  <= wait_head_q[pick_vc];
-        fill_rr_q    <= pick_vc;
+        fill_vc_q       <= pick_vc;
+        fill_place_q    <= place_first[pick_vc];
+        fill_slot_q     <= pick_slot;
+        fill_rr_q       <= pick_vc;
+        fill_desc_hit_q <= rtres.valid && (result_slot == pick_slot);
+        fill_next_hit_q <= link_we && (link_wa == pick_slot);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fill_desc_q <= desc_in;
+    fill_next_q <= open_slot;
+  end
+
+  always_comb begin
+    fill_desc = fill_desc_hit_q ? fill_desc_q : desc_out;
+    if (bypass) begin
+      fill_desc = desc_in;
     end
   end
 
@@ -209,7 +254,7 @@ module mr_ibuf_route
         end
 
         if (fill_valid_q && (fill_vc_q == VC_BITS'(v)) && wait_any_q[v]) begin
-          wait_head_q[v] <= wait_next_q[fill_slot_q];
+          wait_head_q[v] <= fill_next_hit_q ? fill_next_q : wait_next;
         end
 
         if (append && (open_vc == VC_BITS'(v))) begin
@@ -219,12 +264,6 @@ module mr_ibuf_route
           wait_tail_q[v] <= open_slot;
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (append && wait_any_q[open_vc]) begin
-      wait_next_q[wait_tail_q[open_vc]] <= open_slot;
     end
   end
 
@@ -243,9 +282,9 @@ module mr_ibuf_route
       enter_valid  = 1'b1;
       enter_entry  = {fill_vc_q, fill_place_q};
       enter_slot   = fill_slot_q;
-      enter_length = desc_length_q[fill_slot_q];
-      enter_routed = desc_routed_q[fill_slot_q] | bypass;
-      enter_route  = bypass ? rtres.route : desc_route_q[fill_slot_q];
+      enter_length = fill_desc.length;
+      enter_routed = 1'b1;
+      enter_route  = fill_desc.route;
       enter_fresh  = 1'b1;
     end else if (direct) begin
       enter_valid  = 1'b1;

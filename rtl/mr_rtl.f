@@ -12,6 +12,7 @@ rtl/mr_rx.sv
 rtl/mr_route.sv
 rtl/mr_adapt.sv
 rtl/mr_vcsel.sv
+rtl/mr_ibuf_free.sv
 rtl/mr_ibuf_store.sv
 rtl/mr_ibuf_route.sv
 rtl/mr_ibuf_window.sv

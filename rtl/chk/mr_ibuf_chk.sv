@@ -6,7 +6,9 @@ module mr_ibuf_chk
   import mr_pkg::*;
 #(
     localparam int NUM_ENTRIES = NUM_VCS * WINDOW_K,
-    localparam int NUM_BUFS    = NUM_CLASSES * TILE_DIM
+    localparam int NUM_BUFS    = NUM_CLASSES * TILE_DIM,
+    localparam int NUM_RAMS    = 6,
+    localparam int FILL_BITS   = SLOT_BITS + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,8 +26,50 @@ module mr_ibuf_chk
     input logic [SLOT_BITS-1:0] alloc_slot,
     input logic                 release_valid,
     input logic [SLOT_BITS-1:0] release_slot,
-    input logic                 rd_en,
-    input logic [SLOT_BITS-1:0] rd_addr,
+    input logic                 push_valid,
+    input logic [SLOT_BITS-1:0] push_slot,
+
+    // free list
+    input logic [FILL_BITS-1:0] fill,
+    input logic [FILL_BITS-1:0] list_ram_count,
+    input logic [          1:0] list_stage_count,
+    input logic                 list_land,
+
+    // link lookup
+    input logic                 open_valid,
+    input logic [SLOT_BITS-1:0] open_slot,
+    input logic                 w1_valid,
+    input logic [SLOT_BITS-1:0] w1_slot,
+    input logic                 look_valid,
+    input logic [SLOT_BITS-1:0] look_slot,
+    input logic                 link_from_ram,
+    input logic                 link_used,
+    input logic [SLOT_BITS-1:0] held_slot,
+
+    // RAM ports, where the lookup above does not give them
+    input logic                 flit_rd_en,
+    input logic                 side_rd_en,
+    input logic                 link_wr_en,
+    input logic [SLOT_BITS-1:0] link_wr_addr,
+    input logic                 link_rd_en,
+    input logic                 list_wr_en,
+    input logic [SLOT_BITS-1:0] list_wr_addr,
+    input logic                 list_rd_en,
+    input logic [SLOT_BITS-1:0] list_rd_addr,
+    input logic                 desc_wr_en,
+    input logic [SLOT_BITS-1:0] desc_wr_addr,
+    input logic                 desc_rd_en,
+    input logic [SLOT_BITS-1:0] desc_rd_addr,
+    input logic                 wait_wr_en,
+    input logic [SLOT_BITS-1:0] wait_wr_addr,
+    input logic                 wait_rd_en,
+    input logic [SLOT_BITS-1:0] wait_rd_addr,
+
+    // window fill
+    input logic                 fill_valid,
+    input logic [SLOT_BITS-1:0] fill_slot,
+    input logic                 fill_bypass,
+    input logic [SLOT_BITS-1:0] result_slot,
 
     // route results
     input logic               rtres_valid,
@@ -99,16 +143,158 @@ module mr_ibuf_chk
   else $error("%m: released slot %0d was not allocated", release_slot);
 
   a_read_is_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> allocated[rd_addr])
-  else $error("%m: read of free slot %0d", rd_addr);
+  assert property (@(posedge clk) disable iff (!rst_n) flit_rd_en |-> allocated[look_slot])
+  else $error("%m: read of free slot %0d", look_slot);
 
-  a_read_not_written :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_en && wr_valid && (rd_addr == alloc_slot)))
-  else $error("%m: slot %0d read in the cycle it is written", rd_addr);
+  // RAMs of the flit, sideband, link, free list, descriptor and wait words.
+  // The macros return undefined data for a read of the address written in
+  // the same cycle, while the RAM model returns the old word, so only this
+  // check shows it.
+  logic [NUM_RAMS-1:0]                ram_wr_en;
+  logic [NUM_RAMS-1:0][SLOT_BITS-1:0] ram_wr_addr;
+  logic [NUM_RAMS-1:0]                ram_rd_en;
+  logic [NUM_RAMS-1:0][SLOT_BITS-1:0] ram_rd_addr;
+
+  assign ram_wr_en = {wait_wr_en, desc_wr_en, list_wr_en, link_wr_en, wr_valid, wr_valid};
+  assign ram_wr_addr = {
+    wait_wr_addr, desc_wr_addr, list_wr_addr, link_wr_addr, alloc_slot, alloc_slot
+  };
+  assign ram_rd_en = {wait_rd_en, desc_rd_en, list_rd_en, link_rd_en, side_rd_en, flit_rd_en};
+  assign ram_rd_addr = {wait_rd_addr, desc_rd_addr, list_rd_addr, look_slot, look_slot, look_slot};
+
+  for (genvar r = 0; r < NUM_RAMS; r++) begin : gen_ram
+    a_read_not_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(ram_rd_en[r] && ram_wr_en[r] && (ram_rd_addr[r] == ram_wr_addr[r])))
+    else $error("%m: RAM %0d address %0d read in the cycle it is written", r, ram_rd_addr[r]);
+  end
 
   a_free_follows_release :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |=> free_valid)
   else $error("%m: release without free_valid");
+
+  // --------------------------------------------------------------------------
+  // Free list shadow
+  // --------------------------------------------------------------------------
+  // Every slot is in exactly one place: not yet handed out by the fill
+  // counter, allocated, on its way from release to the list, or listed. The
+  // listed count must match what the list holds.
+  logic        [IBUF_FLITS-1:0] listed;
+  logic                         filling;
+  logic                         pop;
+  logic                         one_place;
+  int unsigned                  listed_count;
+
+  assign filling = !fill[SLOT_BITS];
+  assign pop     = wr_valid && !filling;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      listed <= '0;
+    end else begin
+      if (push_valid) begin
+        listed[push_slot] <= 1'b1;
+      end
+      if (pop) begin
+        listed[alloc_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    one_place    = 1'b1;
+    listed_count = 0;
+    for (int s = 0; s < IBUF_FLITS; s++) begin
+      int places;
+      places = int'(FILL_BITS'(s) >= fill) + int'(allocated[s]) + int'(listed[s])
+               + int'(push_valid && (push_slot == SLOT_BITS'(s)));
+      if (places != 1) one_place = 1'b0;
+      listed_count = listed_count + 32'(listed[s]);
+    end
+  end
+
+  a_slot_one_place :
+  assert property (@(posedge clk) disable iff (!rst_n) one_place)
+  else $error("%m: a slot is lost or in two places");
+
+  a_list_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      listed_count == 32'(list_ram_count) + 32'(list_stage_count) + 32'(list_land))
+  else
+    $error(
+        "%m: free list holds %0d slots, %0d were returned",
+        32'(list_ram_count) + 32'(list_stage_count) + 32'(list_land),
+        listed_count
+    );
+
+  a_fill_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && filling |-> FILL_BITS'(alloc_slot) == fill)
+  else $error("%m: fill counter handed out slot %0d", alloc_slot);
+
+  a_pop_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> listed[alloc_slot] && (list_stage_count != '0))
+  else $error("%m: free list gave slot %0d, which was not returned", alloc_slot);
+
+  a_push_once :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !listed[push_slot])
+  else $error("%m: slot %0d returned twice", push_slot);
+
+  // --------------------------------------------------------------------------
+  // Link words
+  // --------------------------------------------------------------------------
+  // A link word that the read engine takes from the RAM was written after
+  // the slot was last allocated.
+  logic [IBUF_FLITS-1:0] link_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_written <= '0;
+    end else begin
+      if (link_wr_en) begin
+        link_written[link_wr_addr] <= 1'b1;
+      end
+      if (wr_valid) begin
+        link_written[alloc_slot] <= 1'b0;
+      end
+    end
+  end
+
+  a_link_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_used && link_from_ram |-> link_written[held_slot])
+  else $error("%m: link word of slot %0d used before it was written", held_slot);
+
+  a_look_after_write_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(look_valid && w1_valid && (look_slot == w1_slot)))
+  else $error("%m: slot %0d looked up while still in the write stage", look_slot);
+
+  // --------------------------------------------------------------------------
+  // Window fill
+  // --------------------------------------------------------------------------
+  // A filled entry is always routed, because results come three cycles
+  // after the head and a fill takes at least that long.
+  logic [IBUF_FLITS-1:0] routed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      routed <= '0;
+    end else begin
+      if (open_valid) begin
+        routed[open_slot] <= 1'b0;
+      end
+      if (rtres_valid) begin
+        routed[result_slot] <= 1'b1;
+      end
+    end
+  end
+
+  a_fill_routed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid |-> routed[fill_slot] || fill_bypass)
+  else $error("%m: window fill of slot %0d before its route result", fill_slot);
 
   // --------------------------------------------------------------------------
   // Intake rules
@@ -316,43 +502,77 @@ module mr_ibuf_chk
 endmodule
 
 bind mr_ibuf mr_ibuf_chk u_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .wr_valid       (wr.wr_valid),
-    .wr_vc          (wr.wr_vc),
-    .wr_head        (wr.wr_head),
-    .wr_tail        (wr.wr_tail),
-    .trunc_valid    (wr.trunc_valid),
-    .trunc_vc       (wr.trunc_vc),
-    .free_valid     (wr.free_valid),
-    .alloc_slot     (u_store.alloc_slot),
-    .release_valid  (release_valid),
-    .release_slot   (look_slot),
-    .rd_en          (rd_en),
-    .rd_addr        (rd_addr),
-    .rtres_valid    (rtres.valid),
-    .rtres_vc       (rtres.route.in_vc),
-    .entry_valid    (entry_valid),
-    .entry_routed   (u_window.routed_q),
-    .entry_requested(u_window.requested_q),
-    .entry_granted  (u_window.granted_q),
-    .route_hit      (u_window.route_hit),
-    .entry_older    (u_window.older_q),
-    .entry_route    (u_window.route_q),
-    .room           (u_window.room_q),
-    .engine_remain  (u_dispatch.remain_q),
-    .engine_link    (u_dispatch.link_seen),
-    .engine_drop    (u_dispatch.cur_drop),
-    .req_valid      (req_valid),
-    .req_out_port   (req.out_port),
-    .req_out_vc     (req.out_vc),
-    .req_tag        (req.tag),
-    .gnt_valid      (row.gnt_valid),
-    .gnt            (row.gnt),
-    .room_ret       (row.room_ret),
-    .flit_valid     (flit_valid),
-    .flit_head      (flit.head),
-    .flit_tail      (flit.tail),
-    .flit_vc        (flit.vc),
-    .flit_col       (flit_col)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .wr_valid        (wr.wr_valid),
+    .wr_vc           (wr.wr_vc),
+    .wr_head         (wr.wr_head),
+    .wr_tail         (wr.wr_tail),
+    .trunc_valid     (wr.trunc_valid),
+    .trunc_vc        (wr.trunc_vc),
+    .free_valid      (wr.free_valid),
+    .alloc_slot      (u_store.alloc_slot),
+    .release_valid   (release_valid),
+    .release_slot    (release_slot),
+    .push_valid      (u_store.free_valid_q),
+    .push_slot       (u_store.free_slot_q),
+    .fill            (u_store.u_free.fill_q),
+    .list_ram_count  (u_store.u_free.ram_count_q),
+    .list_stage_count(u_store.u_free.stage_count_q),
+    .list_land       (u_store.u_free.land_q),
+    .open_valid      (open_valid),
+    .open_slot       (open_slot),
+    .w1_valid        (u_store.w1_valid_q),
+    .w1_slot         (u_store.w1_slot_q),
+    .look_valid      (look_valid),
+    .look_slot       (look_slot),
+    .link_from_ram   (u_store.link_rd_q),
+    .link_used       (u_dispatch.link_seen || u_dispatch.slot_cut),
+    .held_slot       (u_dispatch.slot_q),
+    .flit_rd_en      (u_store.u_ram.rd_en),
+    .side_rd_en      (u_store.u_side.rd_en),
+    .link_wr_en      (u_store.u_link.wr_en),
+    .link_wr_addr    (u_store.u_link.wr_addr),
+    .link_rd_en      (u_store.u_link.rd_en),
+    .list_wr_en      (u_store.u_free.u_ram.wr_en),
+    .list_wr_addr    (u_store.u_free.u_ram.wr_addr),
+    .list_rd_en      (u_store.u_free.u_ram.rd_en),
+    .list_rd_addr    (u_store.u_free.u_ram.rd_addr),
+    .desc_wr_en      (u_route.u_desc.wr_en),
+    .desc_wr_addr    (u_route.u_desc.wr_addr),
+    .desc_rd_en      (u_route.u_desc.rd_en),
+    .desc_rd_addr    (u_route.u_desc.rd_addr),
+    .wait_wr_en      (u_route.u_wait.wr_en),
+    .wait_wr_addr    (u_route.u_wait.wr_addr),
+    .wait_rd_en      (u_route.u_wait.rd_en),
+    .wait_rd_addr    (u_route.u_wait.rd_addr),
+    .fill_valid      (u_route.fill_valid_q),
+    .fill_slot       (u_route.fill_slot_q),
+    .fill_bypass     (u_route.bypass),
+    .result_slot     (result_slot),
+    .rtres_valid     (rtres.valid),
+    .rtres_vc        (rtres.route.in_vc),
+    .entry_valid     (entry_valid),
+    .entry_routed    (u_window.routed_q),
+    .entry_requested (u_window.requested_q),
+    .entry_granted   (u_window.granted_q),
+    .route_hit       (u_window.route_hit),
+    .entry_older     (u_window.older_q),
+    .entry_route     (u_window.route_q),
+    .room            (u_window.room_q),
+    .engine_remain   (u_dispatch.remain_q),
+    .engine_link     (u_dispatch.link_seen),
+    .engine_drop     (u_dispatch.cur_drop),
+    .req_valid       (req_valid),
+    .req_out_port    (req.out_port),
+    .req_out_vc      (req.out_vc),
+    .req_tag         (req.tag),
+    .gnt_valid       (row.gnt_valid),
+    .gnt             (row.gnt),
+    .room_ret        (row.room_ret),
+    .flit_valid      (flit_valid),
+    .flit_head       (flit.head),
+    .flit_tail       (flit.tail),
+    .flit_vc         (flit.vc),
+    .flit_col        (flit_col)
 );

@@ -144,6 +144,20 @@ module tb_ibuf;
   int lat_rr_max;
   int lat_gf_min;
   int lat_gf_max;
+  int f_write_cyc        [int];
+  int bus_prev_cyc;
+  int lat_ct_count;
+  int lat_ct_max;
+  int cov_reuse;
+  int cov_jump;
+  int cov_link_hold;
+  int cov_cut_hold;
+  int cov_cut_ram;
+  int cov_cut_wait;
+  int cov_cut_first;
+  int cov_drop_trunc;
+  int cov_head_cut;
+  bit first_flit_en;
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -313,6 +327,7 @@ module tb_ibuf;
     end
     for (int t = 0; t < NUM_TARGETS; t++) target_q[t].delete();
     for (int k = 0; k < NUM_KEYS; k++) key_q[k].delete();
+    f_write_cyc.delete();
     for (int t = 0; t < NUM_TAGS; t++) tag_busy[t] = 1'b0;
     for (int b = 0; b < NUM_BUFS; b++) rb_count[b] = 0;
   endtask
@@ -414,7 +429,8 @@ module tb_ibuf;
                 cyc - p_write_cyc[id]
             )
         );
-      bus_age = int'(flit.age);
+      bus_age      = int'(flit.age);
+      bus_prev_cyc = cyc;
       if (cyc - p_gnt_cyc[id] < lat_gf_min) lat_gf_min = cyc - p_gnt_cyc[id];
       if (cyc - p_gnt_cyc[id] > lat_gf_max) lat_gf_max = cyc - p_gnt_cyc[id];
       p_dispatched[id] = 1'b1;
@@ -424,6 +440,15 @@ module tb_ibuf;
     end else begin
       if (bus_id < 0) $fatal(1, "tb_ibuf: body flit outside a packet");
       bus_k++;
+
+      // The previous flit was read two cycles before it reached the row bus.
+      // A flit written in that cycle or later found the read engine waiting.
+      if (bus_k < p_nflits[bus_id] && f_write_cyc[bus_id*16+bus_k] + 2 >= bus_prev_cyc) begin
+        lat_ct_count++;
+        if (cyc - f_write_cyc[bus_id*16+bus_k] > lat_ct_max)
+          lat_ct_max = cyc - f_write_cyc[bus_id*16+bus_k];
+      end
+      bus_prev_cyc = cyc;
     end
 
     id = bus_id;
@@ -504,10 +529,94 @@ module tb_ibuf;
           dut.u_window.route_q[e].out_vc, dut.u_window.room_fit_q[e]);
     end
     $display("  engine active %0d prev %0d queue %0d", dut.u_dispatch.active_q,
-             dut.u_dispatch.prev_q, dut.u_dispatch.queue_count_q);
+             dut.u_dispatch.slot_q, dut.u_dispatch.queue_count_q);
     for (int v = 0; v < NUM_VCS; v++) begin
       $display("  wait list %0d: any %0d head %0d", v, dut.u_route.wait_any_q[v],
                dut.u_route.wait_head_q[v]);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Intake driver
+  // --------------------------------------------------------------------------
+  // Drives the flit or truncation that the unit takes in cycle at.
+  task automatic drive_intake(input int at);
+    int trunc_vc;
+    int eligible [$];
+
+    wr.wr_valid    <= 1'b0;
+    wr.trunc_valid <= 1'b0;
+    trunc_vc = -1;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (trunc_vc < 0 && trunc_pending[v] && trunc_at[v] <= at) trunc_vc = v;
+    end
+    if (trunc_vc >= 0) begin
+      wr.trunc_valid <= 1'b1;
+      wr.trunc_vc    <= VC_BITS'(trunc_vc);
+      trunc_pending[trunc_vc] = 1'b0;
+    end
+
+    // Like the upstream sender, a packet starts only when the buffer can
+    // take all length + 1 flits that its head announces.
+    if (rx_en && occupancy() < IBUF_FLITS && !chance(gap_pct)) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (v != trunc_vc
+            && ((cur_id[v] >= 0)
+                || (!trunc_pending[v] && tx_q[v].size() != 0
+                    && occupancy() + reserved + p_len[tx_q[v][0]] + 1 <= IBUF_FLITS))) begin
+          eligible.push_back(v);
+        end
+      end
+      if (eligible.size() != 0) begin
+        int v;
+        int id;
+        int k;
+        bit tail;
+        v = eligible[urand(0, eligible.size()-1)];
+        if (cur_id[v] < 0) begin
+          cur_id[v] = tx_q[v].pop_front();
+          cur_k[v]  = 0;
+          reserved  = reserved + p_len[cur_id[v]] + 1;
+        end
+        id   = cur_id[v];
+        k    = cur_k[v];
+        tail = p_kind[id] != KIND_TRUNC && k == p_nflits[id] - 1;
+        wr.wr_valid <= 1'b1;
+        wr.wr_vc    <= VC_BITS'(v);
+        wr.wr_data  <= gen_data(id, k);
+        wr.wr_head  <= k == 0;
+        wr.wr_tail  <= tail;
+        wr.wr_err   <= tail && (p_err[id] || p_kind[id] == KIND_EARLY);
+        wr.wr_pool  <= p_pool[id];
+        writes++;
+        reserved--;
+        vc_occ[v]++;
+        write_count[v][p_pool[id]]++;
+        f_write_cyc[id*16+k] = at;
+        if (occupancy() > max_occ) max_occ = occupancy();
+        if (occupancy() == IBUF_FLITS) begin
+          int lowest;
+          lowest = IBUF_FLITS;
+          for (int u = 0; u < NUM_VCS; u++) if (vc_occ[u] < lowest) lowest = vc_occ[u];
+          if (lowest > min_vc_occ_at_full) min_vc_occ_at_full = lowest;
+        end
+        if (k == 0) begin
+          p_write_cyc[id] = at;
+          rt_v[0] = 1'b1;
+          rt_id[0] = id;
+          vc_list[v].push_back(id);
+          if (p_drop[id] == 0) key_q[v*NUM_TARGETS+target_of(p_port[id], p_ovc[id])].push_back(id);
+        end
+        cur_k[v]++;
+        if (cur_k[v] == p_nflits[id]) begin
+          cur_id[v] = -1;
+          reserved  = reserved - (p_len[id] + 1 - p_nflits[id]);
+          if (p_kind[id] == KIND_TRUNC) begin
+            trunc_pending[v] = 1'b1;
+            trunc_at[v]      = at + 1 + p_trunc_delay[id];
+          end
+        end
+      end
     end
   endtask
 
@@ -536,13 +645,12 @@ module tb_ibuf;
       end
       cyc <= 0;
       last_progress = 0;
+      if (first_flit_en) begin
+        drive_intake(0);
+        first_flit_en = 1'b0;
+      end
     end else begin
-      logic [NUM_CLASSES-1:0] ret      [TILE_DIM];
-      int                     trunc_vc;
-      int                     pick;
-      int                     eligible [       $];
-
-      eligible.delete();
+      logic [NUM_CLASSES-1:0] ret[TILE_DIM];
 
       // ---- outputs of cycle cyc
       if (wr.free_valid) begin
@@ -584,80 +692,7 @@ module tb_ibuf;
       rt_v[0]  = 1'b0;
 
       // ---- intake for cycle cyc + 1
-      wr.wr_valid    <= 1'b0;
-      wr.trunc_valid <= 1'b0;
-      trunc_vc = -1;
-      for (int v = 0; v < NUM_VCS; v++) begin
-        if (trunc_vc < 0 && trunc_pending[v] && trunc_at[v] <= cyc + 1) trunc_vc = v;
-      end
-      if (trunc_vc >= 0) begin
-        wr.trunc_valid <= 1'b1;
-        wr.trunc_vc    <= VC_BITS'(trunc_vc);
-        trunc_pending[trunc_vc] = 1'b0;
-      end
-
-      // Like the upstream sender, a packet starts only when the buffer can
-      // take all length + 1 flits that its head announces.
-      if (rx_en && occupancy() < IBUF_FLITS && !chance(gap_pct)) begin
-        for (int v = 0; v < NUM_VCS; v++) begin
-          if (v != trunc_vc
-              && ((cur_id[v] >= 0)
-                  || (!trunc_pending[v] && tx_q[v].size() != 0
-                      && occupancy() + reserved + p_len[tx_q[v][0]] + 1 <= IBUF_FLITS))) begin
-            eligible.push_back(v);
-          end
-        end
-        if (eligible.size() != 0) begin
-          int v;
-          int id;
-          int k;
-          bit tail;
-          v = eligible[urand(0, eligible.size()-1)];
-          if (cur_id[v] < 0) begin
-            cur_id[v] = tx_q[v].pop_front();
-            cur_k[v]  = 0;
-            reserved  = reserved + p_len[cur_id[v]] + 1;
-          end
-          id   = cur_id[v];
-          k    = cur_k[v];
-          tail = p_kind[id] != KIND_TRUNC && k == p_nflits[id] - 1;
-          wr.wr_valid <= 1'b1;
-          wr.wr_vc    <= VC_BITS'(v);
-          wr.wr_data  <= gen_data(id, k);
-          wr.wr_head  <= k == 0;
-          wr.wr_tail  <= tail;
-          wr.wr_err   <= tail && (p_err[id] || p_kind[id] == KIND_EARLY);
-          wr.wr_pool  <= p_pool[id];
-          writes++;
-          reserved--;
-          vc_occ[v]++;
-          write_count[v][p_pool[id]]++;
-          if (occupancy() > max_occ) max_occ = occupancy();
-          if (occupancy() == IBUF_FLITS) begin
-            int lowest;
-            lowest = IBUF_FLITS;
-            for (int u = 0; u < NUM_VCS; u++) if (vc_occ[u] < lowest) lowest = vc_occ[u];
-            if (lowest > min_vc_occ_at_full) min_vc_occ_at_full = lowest;
-          end
-          if (k == 0) begin
-            p_write_cyc[id] = cyc + 1;
-            rt_v[0] = 1'b1;
-            rt_id[0] = id;
-            vc_list[v].push_back(id);
-            if (p_drop[id] == 0)
-              key_q[v*NUM_TARGETS+target_of(p_port[id], p_ovc[id])].push_back(id);
-          end
-          cur_k[v]++;
-          if (cur_k[v] == p_nflits[id]) begin
-            cur_id[v] = -1;
-            reserved  = reserved - (p_len[id] + 1 - p_nflits[id]);
-            if (p_kind[id] == KIND_TRUNC) begin
-              trunc_pending[v] = 1'b1;
-              trunc_at[v]      = cyc + 2 + p_trunc_delay[id];
-            end
-          end
-        end
-      end
+      drive_intake(cyc + 1);
 
       // ---- grants for cycle cyc + 1
       for (int c = 0; c < TILE_DIM; c++) begin
@@ -731,6 +766,22 @@ module tb_ibuf;
       if (dut.u_route.fill_valid_q && dut.u_route.bypass) cov_bypass++;
       if (dut.u_window.fast_valid) cov_fast++;
       if (dut.u_dispatch.queue_count_q == 2'd2) cov_queue_full++;
+      if (dut.u_store.u_free.pop) cov_reuse++;
+      if (dut.u_dispatch.link_seen && dut.u_dispatch.link_next != dut.u_dispatch.slot_q + 1'b1)
+        cov_jump++;
+      if (dut.u_store.link_take) cov_link_hold++;
+      if (dut.u_store.cut_take) cov_cut_hold++;
+      if (dut.u_dispatch.slot_cut && dut.u_store.link_rd_q) cov_cut_ram++;
+      if (dut.u_store.cut_pend_q != '0 && dut.u_store.link_we) cov_cut_wait++;
+      if (dut.u_store.cut_we && dut.u_store.w1_valid_q
+          && dut.u_store.cut_vc == dut.u_store.w1_vc_q
+          && (dut.u_store.cut_pend_q & ((8'(1) << dut.u_store.w1_vc_q) - 8'(1))) != '0)
+        cov_cut_first++;
+      if (dut.u_dispatch.slot_cut && dut.u_dispatch.active_q && dut.u_dispatch.cur_drop)
+        cov_drop_trunc++;
+      if (dut.u_dispatch.slot_cut && dut.u_dispatch.active_q
+          && dut.u_dispatch.slot_q == dut.u_dispatch.cur_q.slot)
+        cov_head_cut++;
 
       if (wr.free_valid || row.flit_valid || row.req_valid) last_progress = cyc;
       if (cyc - last_progress > 5000) begin
@@ -778,6 +829,25 @@ module tb_ibuf;
     end
     repeat (4) @(negedge clk);
     check_events(phase);
+    check_slots(phase);
+  endtask
+
+  // Every slot is back: never used since reset, or on the free list.
+  task automatic check_slots(input string phase);
+    int unused;
+    int listed;
+    unused = IBUF_FLITS - int'(dut.u_store.u_free.fill_q);
+    listed = int'(dut.u_store.u_free.ram_count_q) + int'(dut.u_store.u_free.stage_count_q)
+             + int'(dut.u_store.u_free.land_q);
+    if (unused + listed != IBUF_FLITS)
+      $fatal(
+          1,
+          "tb_ibuf: %s idle with %0d unused and %0d listed slots, not %0d",
+          phase,
+          unused,
+          listed,
+          IBUF_FLITS
+      );
   endtask
 
   task automatic check_events(input string phase);
@@ -965,8 +1035,10 @@ module tb_ibuf;
              min_vc_occ_at_full);
   endtask
 
-  // two VCs backlogged, grants prompt and row room always available
-  task automatic phase_two_vc(input int min_len, input int max_len, input real target);
+  // one or two VCs backlogged, grants prompt and row room always available
+  // The flits of two VCs interleave at intake, so their lists do in the RAM.
+  task automatic phase_drain(input int vcs, input int min_len, input int max_len,
+                             input real target);
     int first_flit;
     int flits_before;
     int window;
@@ -983,7 +1055,7 @@ module tb_ibuf;
       int port;
       int ovc;
       len  = urand(min_len, max_len);
-      vc   = (count % 2 == 0) ? 1 : 6;
+      vc   = (vcs == 2 && count % 2 == 1) ? 6 : 1;
       port = urand(0, NUM_PORTS - 1);
       ovc  = urand(0, NUM_VCS - 1);
       void'(add_pkt(vc, len, len + 1, KIND_NORMAL, 0, port, ovc));
@@ -1001,14 +1073,105 @@ module tb_ibuf;
     flits_before = bus_flits;
     wait_cycles(window);
     drain_rate = real'(bus_flits - flits_before) / real'(window);
-    if (occupancy() < 40) $fatal(1, "tb_ibuf: two VC test ran out of backlog");
-    wait_quiet("two VC drain", 5000);
+    if (occupancy() < 40) $fatal(1, "tb_ibuf: %0d VC drain ran out of backlog", vcs);
+    wait_quiet("drain", 5000);
     $display(
-        "tb_ibuf: two VC drain, %0d to %0d flit packets: %0.3f flits per cycle over %0d cycles",
-        min_len + 1, max_len + 1, drain_rate, window);
+        "tb_ibuf: %0d VC drain, %0d to %0d flit packets: %0.3f flits per cycle over %0d cycles",
+        vcs, min_len + 1, max_len + 1, drain_rate, window);
     if (drain_rate < target) begin
-      $fatal(1, "tb_ibuf: two VC drain rate %0.3f below %0.2f", drain_rate, target);
+      $fatal(1, "tb_ibuf: %0d VC drain rate %0.3f below %0.2f", vcs, drain_rate, target);
     end
+  endtask
+
+  // One VC written at about half rate while its packets are granted at once,
+  // so the read engine catches up and waits at the last stored flit. Each
+  // flit it waited for must be on the row bus four cycles after its write,
+  // the same as a flit read from the RAM the cycle after it was linked.
+  task automatic phase_stream();
+    int count_before;
+    settings(50, 1, 1, 0, 0, 100);
+    grant_en     = 1'b1;
+    drain_en     = 1'b1;
+    count_before = lat_ct_count;
+    lat_ct_max   = 0;
+    for (int n = 0; n < 60; n++) begin
+      void'(add_pkt(
+          2,
+          MAX_PKT_FLITS - 1,
+          MAX_PKT_FLITS,
+          KIND_NORMAL,
+          0,
+          urand(
+              0, NUM_PORTS - 1
+          ),
+          urand(
+              0, NUM_VCS - 1)
+      ));
+    end
+    wait_quiet("stream", 5000);
+    $display(
+        "tb_ibuf: stream: %0d flits found the read engine waiting, write to row bus at most %0d cycles",
+        lat_ct_count - count_before, lat_ct_max);
+    if (lat_ct_count - count_before < 50)
+      $fatal(1, "tb_ibuf: stream waited for only %0d flits", lat_ct_count - count_before);
+    if (lat_ct_max > 4)
+      $fatal(1, "tb_ibuf: stream flit took %0d cycles from write to row bus", lat_ct_max);
+  endtask
+
+  // Short truncated packets on every VC at full intake rate, so truncations
+  // wait for the link RAM port and meet the read engine at every point.
+  task automatic phase_trunc_storm(input int count);
+    settings(0, 1, 6, 30, 10, 90);
+    grant_en = 1'b1;
+    drain_en = 1'b1;
+    for (int n = 0; n < count; n++) begin
+      int id;
+      int len;
+      int vc;
+      vc = urand(0, NUM_VCS - 1);
+      len = urand(1, MAX_PKT_FLITS - 1);
+      id = add_pkt(
+          vc,
+          len,
+          urand(
+              1, len
+          ),
+          chance(
+              80
+          ) ? KIND_TRUNC : KIND_EARLY,
+          chance(
+              10
+          ) ? urand(
+              1, 2
+          ) : 0,
+          urand(
+              0, NUM_PORTS - 1
+          ),
+          urand(
+              0, NUM_VCS - 1)
+      );
+      p_trunc_delay[id] = chance(70) ? urand(0, 2) : urand(3, 30);
+    end
+    wait_quiet("truncation storm", 40000);
+    $display("tb_ibuf: truncation storm: %0d packets", count);
+  endtask
+
+  // The unit must take a flit in the first cycle after reset. Its RAMs still
+  // hold the words of the traffic before the reset.
+  task automatic phase_first_flit();
+    settings(0, 1, 4, 30, 0, 100);
+    grant_en = 1'b1;
+    drain_en = 1'b1;
+    rst_n    = 1'b0;
+    wait_cycles(3);
+    model_clear();
+    for (int n = 0; n < 40; n++) void'(rand_pkt(urand(0, NUM_VCS - 1), 0, 20));
+    first_flit_en = 1'b1;
+    wait_cycles(1);
+    rst_n = 1'b1;
+    if (!wr.wr_valid || !wr.wr_head) $fatal(1, "tb_ibuf: no head in the first cycle after reset");
+    wait_quiet("first flit", 5000);
+    $display("tb_ibuf: flit taken in the first cycle after reset");
   endtask
 
   // reset in mid-traffic, then the unit must work from a clean state
@@ -1046,6 +1209,18 @@ module tb_ibuf;
     cov_form_extra = 0;
     cov_slot_full  = 0;
     cov_queue_full = 0;
+    cov_reuse      = 0;
+    cov_jump       = 0;
+    cov_link_hold  = 0;
+    cov_cut_hold   = 0;
+    cov_cut_ram    = 0;
+    cov_cut_wait   = 0;
+    cov_cut_first  = 0;
+    cov_drop_trunc = 0;
+    cov_head_cut   = 0;
+    lat_ct_count   = 0;
+    lat_ct_max     = 0;
+    first_flit_en  = 1'b0;
     lat_rr_min     = 1000;
     lat_rr_max     = 0;
     lat_gf_min     = 1000;
@@ -1064,12 +1239,19 @@ module tb_ibuf;
     phase_refund();
     phase_random(count);
     phase_full("full buffer");
-    phase_two_vc(0, MAX_PKT_FLITS - 1, 0.95);
-    phase_two_vc(1, 1, 0.95);
+    phase_drain(2, 0, MAX_PKT_FLITS - 1, 0.95);
+    phase_drain(2, 1, 1, 0.95);
+    phase_drain(1, 0, MAX_PKT_FLITS - 1, 0.95);
+    // One VC fills its window at most every other cycle, which is the rate
+    // two-flit packets need with nothing to spare.
+    phase_drain(1, 1, 1, 0.85);
     // Single-flit packets are bound by the window turnover, so this run only
     // reports the rate.
-    if ($test$plusargs("short_drain")) phase_two_vc(0, 0, 0.0);
+    if ($test$plusargs("short_drain")) phase_drain(2, 0, 0, 0.0);
+    phase_stream();
+    phase_trunc_storm(1500);
     phase_reset();
+    phase_first_flit();
     phase_full("full buffer at the end");
 
     $display(
@@ -1080,9 +1262,19 @@ module tb_ibuf;
         cov_two, cov_gdrop, cov_rdrop, cov_slot_full);
     $display("tb_ibuf: coverage: early tails %0d, truncation on last flit %0d, closing flits %0d",
              cov_early, cov_form_tail, cov_form_extra);
+    $display(
+        "tb_ibuf: coverage: slots from the free list %0d, chase to a non-adjacent slot %0d, link taken in its write cycle %0d",
+        cov_reuse, cov_jump, cov_link_hold);
+    $display(
+        "tb_ibuf: coverage: truncation taken while waiting %0d, from the RAM %0d, waiting for the port %0d, ahead of an older one %0d",
+        cov_cut_hold, cov_cut_ram, cov_cut_wait, cov_cut_first);
+    $display("tb_ibuf: coverage: truncated drops %0d, truncation after the head alone %0d",
+             cov_drop_trunc, cov_head_cut);
     if (cov_fill == 0 || cov_bypass == 0 || cov_fast == 0 || cov_queue_full == 0 || cov_two == 0
         || cov_gdrop == 0 || cov_rdrop == 0 || cov_slot_full == 0 || cov_early == 0
-        || cov_form_tail == 0 || cov_form_extra == 0)
+        || cov_form_tail == 0 || cov_form_extra == 0 || cov_reuse == 0 || cov_jump == 0
+        || cov_link_hold == 0 || cov_cut_hold == 0 || cov_cut_ram == 0 || cov_cut_wait == 0
+        || cov_drop_trunc == 0 || cov_head_cut == 0)
       $fatal(1, "tb_ibuf: a coverage point was never hit");
     $display("tb_ibuf: PASS (TILE_DIM %0d)", TILE_DIM);
     $finish;

@@ -42,8 +42,11 @@ The following is built and tested in this release.
 - Link credit protocol with a per-VC reserve and a shared pool, pool tags on
   every flit, advertisement at link-up and link_reset handling after a core
   reset.
-- 512-flit shared input buffer per port in a 1R1W RAM, with linked lists, a
-  four-packet request window per VC, cut-through dispatch and drop handling.
+- 512-flit shared input buffer per port in a 1R1W RAM. The slot links and
+  sideband, the free list, the packet descriptors and the window wait lists
+  are 1R1W RAMs too, none of them loaded at reset. A four-packet request
+  window per VC, cut-through dispatch at one flit per cycle and drop
+  handling.
 - Request slots of two requests, age-ordered lanes, row buffers and an 8 x 8
   subswitch with age arbiters in every tile.
 - Per-output credit allocator with blackout, two-request grants, a cap on
@@ -97,6 +100,8 @@ printed it.
 | mr_ibuf route result to request | 2 cycles (budget) | 2 cycles | unit-ibuf |
 | mr_ibuf grant to first flit | 2 cycles (budget) | 2 cycles | unit-ibuf |
 | mr_ibuf row bus rate, two VCs backlogged, 1 to 9 flits | 0.95 flit per cycle | 1.00 | unit-ibuf |
+| mr_ibuf row bus rate, one VC backlogged, 1 to 9 flits | 0.95 flit per cycle | 0.98 | unit-ibuf |
+| mr_ibuf intake to row bus, read engine waiting | 4 cycles (budget) | 4 cycles | unit-ibuf |
 | mr_col lane to grant | 2 cycles (budget) | 2 cycles | unit-col |
 | mr_col column buffer to mr_tx | 2 cycles (budget) | 2 cycles | unit-col |
 | mr_tx output register | 1 cycle (budget) | 1 cycle | unit-col |
@@ -117,11 +122,12 @@ and in dv/known_failures.txt.
 | Congestion broadcast is not built | mr_cong, the output metric, the congestion field (sent as 0) and count-0 credit messages (review R4 and R12) are later work. CNT_NONMIN and CNT_REVISED stay at 0. |
 | Requirement figures not measured | Zero-load latency, uniform throughput and the hot-spot wait need the full-size model. A full-size Verilator build of mr_top with the checkers needs more than the machine's 24 GB. Hierarchical verilation of the tile logic fits in 3.3 GB, but the tile checker reaches into those blocks, which hierarchical mode does not allow. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
-| No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf next-pointer chase (512 to 1 mux in a one-cycle loop), the mr_col charge path into the mr_tx counters, and the mr_tile lone-start path. |
+| No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf link chase (link RAM output back to its own address in one cycle), the mr_col charge path into the mr_tx counters, and the mr_tile lone-start path. |
 | One-flit packets run below link rate | A single flow of one-flit packets gets about half the link, because a lane is granted at most every four cycles (three cycles of blackout). The input window turns over at about 0.8 packets per cycle. Two-flit packets reach full rate. |
 | COL_BUF_FLITS is not sized by measurement | The column buffers hold 12 flits. The uniform throughput test must confirm this. |
 | Credit-return hang at the top level | top2-credit-cross and top2-credit-pool fail: with R = 2 and S = 0 at a neighbor, a packet never leaves after a reserve credit of another VC comes back. This is a hang and must be fixed before a release. |
 | Single flow below link rate | top2-flow fails: one input to one output VC reaches 0.25, 0.50, 0.75, 0.995 and 0.64 of link rate for 1, 2, 3, 4 and 9 flits against 0.9 for two flits and more. |
+| Credit message after an input goes down | top2-in-down-s2 fails: a credit message reaches out_cr in the second cycle after its input went down, which the interface does not allow. mr_rx loads the message in the last cycle the port is up and hands it to mr_tx in the first down cycle, and mr_tx registers it once more. Seed 2 meets this timing since the input buffer rework, which releases the last slot of a truncated packet one cycle later than before. Seeds 3 and 14 fail in the same way with the previous buffer. |
 | Output link down loses packets from the log | top2-out-down fails: with three drops of one output, three packets are neither delivered nor logged. top2-out-down-stall fails because out_valid falls while out_ready is low when the link goes down, which the interface specification does not allow. |
 | Seven mutants survive | M04, M07, M12, M20, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. |
 | Missing tests | An ordered pair with saturated ages (review R2), a hot spot with a late-starting input (review S3), and the top-level tests at TILE_DIM 4 and 8 are not in the test list. |
