@@ -236,10 +236,14 @@ nothing until every packet of the old epoch has passed to mr_tx.
 An input sends one packet at a time on its row bus, a flit per cycle, and may
 start before the tail has arrived. It takes the oldest granted packet whose
 row buffer has room for the whole packet and which is the oldest granted
-packet of the input for that row buffer. Drop packets go through the same read
-path without using the row bus. A packet that was truncated at intake ends
-with its last stored flit marked tail and err, or with an extra tail flit that
-carries err and zero data when the truncation came after that flit left.
+packet of the input for that row buffer. Drop packets go through the same
+read path without using the row bus. A packet that was truncated at intake
+ends with its last stored flit marked tail and err, or with an extra tail flit
+that carries err and zero data when the truncation came after that flit left.
+
+A chosen packet waits in a two-entry queue only while the read engine is
+busy. Room returned in cycle t lets a packet that waited for it start in
+cycle t + 1, and its head is on the row bus in cycle t + 3.
 
 3.5 Denial
 ----------

@@ -151,6 +151,8 @@ module mr_ibuf_dispatch
   logic                  extra;
   logic                  can_start;
   logic                  start_queue;
+  logic                  start_sel;
+  logic                  queue_push;
   logic                  start;
   pkt_t                  start_pkt;
   logic                  start_drop;
@@ -171,21 +173,34 @@ module mr_ibuf_dispatch
   assign extra         = end_seen && !new_q && !cur_drop;
 
   assign can_start     = !active_q || end_seen;
+  // A packet chosen while the queue is empty and the engine is free starts
+  // at once. This takes a cycle off the row buffer room loop.
   assign start_queue   = can_start && (queue_count_q != '0);
-  assign start         = start_queue || (can_start && fast_valid);
-  assign start_pkt     = start_queue ? queue_q[queue_rd_q] : fast_pkt;
-  assign start_drop    = is_drop(start_pkt.down, start_pkt.route.drop);
+  assign start_sel     = can_start && (queue_count_q == '0) && sel_push && !fast_valid;
+  assign start         = start_queue || start_sel || (can_start && fast_valid);
+  assign queue_push    = sel_push && !start_sel;
 
-  assign look_valid    = start || (active_q && !end_seen);
-  assign look_new      = start || link_seen;
-  assign look_slot     = start ? start_pkt.slot : (link_seen ? link_next : slot_q);
-  assign look_vc       = start ? start_pkt.route.in_vc : cur_q.route.in_vc;
+  always_comb begin
+    start_pkt = fast_pkt;
+    if (start_queue) begin
+      start_pkt = queue_q[queue_rd_q];
+    end else if (start_sel) begin
+      start_pkt = sel_pkt;
+    end
+  end
 
-  assign rd_en         = (link_seen && !cur_drop) || (start && !start_drop);
-  assign engine_idle   = !active_q;
+  assign start_drop  = is_drop(start_pkt.down, start_pkt.route.drop);
+
+  assign look_valid  = start || (active_q && !end_seen);
+  assign look_new    = start || link_seen;
+  assign look_slot   = start ? start_pkt.slot : (link_seen ? link_next : slot_q);
+  assign look_vc     = start ? start_pkt.route.in_vc : cur_q.route.in_vc;
+
+  assign rd_en       = (link_seen && !cur_drop) || (start && !start_drop);
+  assign engine_idle = !active_q;
 
   // remain_q counts the reserved row buffer flits not yet sent
-  assign unused_room   = remain_q - FLITS_BITS'(extra);
+  assign unused_room = remain_q - FLITS_BITS'(extra);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -235,14 +250,14 @@ module mr_ibuf_dispatch
           queue_q[i].age <= queue_q[i].age + 1'b1;
         end
       end
-      if (sel_push) begin
+      if (queue_push) begin
         queue_q[queue_wr_q] <= sel_pkt;
         queue_wr_q          <= !queue_wr_q;
       end
       if (start_queue) begin
         queue_rd_q <= !queue_rd_q;
       end
-      queue_count_q <= queue_count_q + 2'(sel_push) - 2'(start_queue);
+      queue_count_q <= queue_count_q + 2'(queue_push) - 2'(start_queue);
     end
   end
 

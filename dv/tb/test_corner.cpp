@@ -764,18 +764,24 @@ void test_flow(Harness& h) {
     last = h.cycle;
     flits += e.rx.size();
   };
-  for (int n = 1; n <= 9; ++n) {
-    any = false;
-    flits = 0;
-    const int count = 150;
-    for (int k = 0; k < count; ++k) h.send(a, eject_packet(h, a, o, 0, n - 1));
-    h.drain();
-    double rate = double(flits) / double(last - first + 1);
-    info("flow of %d-flit packets: %.3f flits per cycle (%llu flits in %llu cycles)", n, rate,
-         (unsigned long long)flits, (unsigned long long)(last - first + 1));
-    if (n >= 2 && rate < 0.9)
-      error("flow of %d-flit packets reaches %.3f of the link rate, expected at least 0.9", n,
-            rate);
+  // One class, then packets alternating between the two classes
+  for (int both = 0; both < 2; ++both) {
+    const char* mode = both ? "both classes" : "one class";
+    for (int n = 1; n <= 9; ++n) {
+      any = false;
+      flits = 0;
+      const int count = 150;
+      for (int k = 0; k < count; ++k)
+        h.send(a, eject_packet(h, a, o, both ? k % 2 : 0, n - 1));
+      h.drain();
+      double rate = double(flits) / double(last - first + 1);
+      double target = (n >= 2) ? 0.9 : 0.5;
+      info("flow of %d-flit packets, %s: %.3f flits per cycle (%llu flits in %llu cycles)", n,
+           mode, rate, (unsigned long long)flits, (unsigned long long)(last - first + 1));
+      if (rate < target)
+        error("flow of %d-flit packets, %s, reaches %.3f of the link rate, expected at least %.1f",
+              n, mode, rate, target);
+    }
   }
   h.sb.on_head_out = nullptr;
   h.sb.on_tail_out = nullptr;

@@ -146,6 +146,11 @@ module tb_ibuf;
   int lat_gf_max;
   int f_write_cyc        [int];
   int bus_prev_cyc;
+  int tail_cyc;
+  int tail_buf;
+  int gap_count;
+  int gap_min;
+  int gap_max;
   int lat_ct_count;
   int lat_ct_max;
   int cov_reuse;
@@ -398,6 +403,11 @@ module tb_ibuf;
 
     if (flit.head) begin
       if (bus_id >= 0) $fatal(1, "tb_ibuf: head while packet %0d is open on the row bus", bus_id);
+      if (b == tail_buf) begin
+        gap_count++;
+        if (cyc - tail_cyc < gap_min) gap_min = cyc - tail_cyc;
+        if (cyc - tail_cyc > gap_max) gap_max = cyc - tail_cyc;
+      end
       id = int'(flit.data[95:64]);
       if (id < 0 || id >= npkts) $fatal(1, "tb_ibuf: head with unknown packet %0d", id);
       if (!p_granted[id] || p_gdrop[id] || p_drop[id] != 0)
@@ -502,7 +512,9 @@ module tb_ibuf;
         );
       p_done[id] = 1'b1;
       n_finished++;
-      bus_id = -1;
+      bus_id   = -1;
+      tail_cyc = cyc;
+      tail_buf = b;
     end
   endtask
 
@@ -1118,6 +1130,28 @@ module tb_ibuf;
       $fatal(1, "tb_ibuf: stream flit took %0d cycles from write to row bus", lat_ct_max);
   endtask
 
+  // Maximum packets back to back into one row buffer, which holds exactly
+  // one of them. Each head must wait for the room of the previous tail. The
+  // testbench returns room in the cycle after a flit arrives, one cycle
+  // sooner than a tile, so the tail to head gap here is four cycles.
+  task automatic phase_room_loop();
+    settings(0, 1, 1, 0, 0, 100);
+    grant_en  = 1'b1;
+    drain_en  = 1'b1;
+    tail_buf  = -1;
+    gap_count = 0;
+    gap_min   = 1000;
+    gap_max   = 0;
+    for (int n = 0; n < 40; n++) begin
+      void'(add_pkt(3, MAX_PKT_FLITS - 1, MAX_PKT_FLITS, KIND_NORMAL, 0, 0, 1));
+    end
+    wait_quiet("room loop", 5000);
+    $display("tb_ibuf: room loop: tail to next head %0d..%0d cycles over %0d packets", gap_min,
+             gap_max, gap_count);
+    if (gap_count < 30) $fatal(1, "tb_ibuf: room loop saw only %0d packet pairs", gap_count);
+    if (gap_max > 4) $fatal(1, "tb_ibuf: room loop gap of %0d cycles", gap_max);
+  endtask
+
   // Short truncated packets on every VC at full intake rate, so truncations
   // wait for the link RAM port and meet the read engine at every point.
   task automatic phase_trunc_storm(input int count);
@@ -1249,6 +1283,7 @@ module tb_ibuf;
     // reports the rate.
     if ($test$plusargs("short_drain")) phase_drain(2, 0, 0, 0.0);
     phase_stream();
+    phase_room_loop();
     phase_trunc_storm(1500);
     phase_reset();
     phase_first_flit();

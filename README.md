@@ -102,6 +102,7 @@ printed it.
 | mr_ibuf row bus rate, two VCs backlogged, 1 to 9 flits | 0.95 flit per cycle | 1.00 | unit-ibuf |
 | mr_ibuf row bus rate, one VC backlogged, 1 to 9 flits | 0.95 flit per cycle | 0.98 | unit-ibuf |
 | mr_ibuf intake to row bus, read engine waiting | 4 cycles (budget) | 4 cycles | unit-ibuf |
+| mr_ibuf row buffer room return to head on the row bus | 3 cycles (budget) | 3 cycles | unit-ibuf |
 | mr_col lane to grant | 2 cycles (budget) | 2 cycles | unit-col |
 | mr_col column buffer to mr_tx | 2 cycles (budget) | 2 cycles | unit-col |
 | mr_tx output register | 1 cycle (budget) | 1 cycle | unit-col |
@@ -122,12 +123,12 @@ and in dv/known_failures.txt.
 | Congestion broadcast is not built | mr_cong, the output metric, the congestion field (sent as 0) and count-0 credit messages (review R4 and R12) are later work. CNT_NONMIN and CNT_REVISED stay at 0. |
 | Requirement figures not measured | Zero-load latency, uniform throughput and the hot-spot wait need the full-size model. A full-size Verilator build of mr_top with the checkers needs more than the machine's 24 GB. Hierarchical verilation of the tile logic fits in 3.3 GB, but the tile checker reaches into those blocks, which hierarchical mode does not allow. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
-| No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf link chase (link RAM output back to its own address in one cycle), the mr_col charge path into the mr_tx counters, and the mr_tile lone-start path. |
+| No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf link chase (link RAM output back to its own address in one cycle), the mr_ibuf dispatch choice straight into the RAM read address, the mr_col charge path into the mr_tx counters, and the mr_tile lone-start path. |
 | One-flit packets run below link rate | A single flow of one-flit packets gets about half the link, because a lane is granted at most every four cycles (three cycles of blackout). The input window turns over at about 0.8 packets per cycle. Two-flit packets reach full rate. |
 | COL_BUF_FLITS is not sized by measurement | The column buffers hold 12 flits. The uniform throughput test must confirm this. |
 | Credit-return hang at the top level | top2-credit-cross and top2-credit-pool fail: with R = 2 and S = 0 at a neighbor, a packet never leaves after a reserve credit of another VC comes back. This is a hang and must be fixed before a release. |
-| Single flow below link rate | top2-flow fails: one input to one output VC reaches 0.25, 0.50, 0.75, 0.995 and 0.64 of link rate for 1, 2, 3, 4 and 9 flits against 0.9 for two flits and more. |
-| Credit message after an input goes down | top2-in-down-s2 fails: a credit message reaches out_cr in the second cycle after its input went down, which the interface does not allow. mr_rx loads the message in the last cycle the port is up and hands it to mr_tx in the first down cycle, and mr_tx registers it once more. Seed 2 meets this timing since the input buffer rework, which releases the last slot of a truncated packet one cycle later than before. Seeds 3 and 14 fail in the same way with the previous buffer. |
+| Single flow below link rate | top2-flow fails. One input to one output VC reaches 0.25, 0.50 and 0.75 of link rate for 1 to 3 flits, 1.00 for 4 and 5 flits and 0.86, 0.78, 0.73 and 0.69 for 6 to 9 flits, against 0.5 for one flit and 0.9 for two and more. Up to four flits the lane loop sets the rate. A lane is granted at most every four cycles, and with two-request slots the slot never holds two ungranted requests when the allocator looks at it, so no two-request grant forms. From six flits the row buffer room loop sets it. A head waits for the room of the flits before it, and a flit on the row bus in cycle t frees room for a head on the row bus in cycle t + 5. Packets alternating between the two classes reach 0.498 for one flit, 0.92 for two and at least 0.90 for three to nine. |
+| Credit message after an input goes down | A credit message that mr_rx loads in the last cycle before its input goes down reaches out_cr in the second down cycle, which the interface does not allow. mr_rx hands the message to mr_tx in the first down cycle and mr_tx registers it once more. top2-in-down showed it with seeds 3 and 14 before the input buffer rework. No test in the list fails on it at present. |
 | Output link down loses packets from the log | top2-out-down fails: with three drops of one output, three packets are neither delivered nor logged. top2-out-down-stall fails because out_valid falls while out_ready is low when the link goes down, which the interface specification does not allow. |
 | Seven mutants survive | M04, M07, M12, M20, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. |
 | Missing tests | An ordered pair with saturated ages (review R2), a hot spot with a late-starting input (review S3), and the top-level tests at TILE_DIM 4 and 8 are not in the test list. |
