@@ -42,8 +42,11 @@ The following is built and tested in this release.
 - Link credit protocol with a per-VC reserve and a shared pool, pool tags on
   every flit, advertisement at link-up and link_reset handling after a core
   reset.
-- 512-flit shared input buffer per port in a 1R1W RAM, with linked lists, a
-  four-packet request window per VC, cut-through dispatch and drop handling.
+- 512-flit shared input buffer per port in a 1R1W RAM. The slot links and
+  sideband, the free list, the packet descriptors and the window wait lists
+  are 1R1W RAMs too, none of them loaded at reset. A four-packet request
+  window per VC, cut-through dispatch at one flit per cycle and drop
+  handling.
 - Request slots of two requests, age-ordered lanes, row buffers and an 8 x 8
   subswitch with age arbiters in every tile.
 - Per-output credit allocator with blackout, two-request grants, a cap on
@@ -106,6 +109,9 @@ printed it.
 | mr_ibuf route result to request | 2 cycles (budget) | 2 cycles | unit-ibuf |
 | mr_ibuf grant to first flit | 2 cycles (budget) | 2 cycles | unit-ibuf |
 | mr_ibuf row bus rate, two VCs backlogged, 1 to 9 flits | 0.95 flit per cycle | 1.00 | unit-ibuf |
+| mr_ibuf row bus rate, one VC backlogged, 1 to 9 flits | 0.95 flit per cycle | 0.98 | unit-ibuf |
+| mr_ibuf intake to row bus, read engine waiting | 4 cycles (budget) | 4 cycles | unit-ibuf |
+| mr_ibuf row buffer room return to head on the row bus | 3 cycles (budget) | 3 cycles | unit-ibuf |
 | mr_col lane to grant | 2 cycles (budget) | 2 cycles | unit-col |
 | mr_col column buffer to mr_tx | 2 cycles (budget) | 2 cycles | unit-col |
 | mr_tx output register | 1 cycle (budget) | 1 cycle | unit-col |
@@ -125,10 +131,10 @@ and in dv/known_failures.txt.
 | Denial is not built | The route pipeline produces the alternate route of every adaptive packet that stays minimal, but no tile denies a request and REROUTE_TIMEOUT has no effect, so a packet never moves to its alternate (review R5, R11 and S2). |
 | Requirement figures not measured | Zero-load latency, uniform throughput and the hot-spot wait need the full-size model. A full-size Verilator build of mr_top with the checkers needs more than the machine's 24 GB. Hierarchical verilation of the tile logic fits in 3.3 GB, but the tile checker reaches into those blocks, which hierarchical mode does not allow. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
-| No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf next-pointer chase (512 to 1 mux in a one-cycle loop), the mr_col charge path into the mr_tx counters, the mr_tile lone-start path, and the one-stage sum of every lane of a column for the metric. |
+| No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf link chase (link RAM output back to its own address in one cycle), the mr_ibuf dispatch choice straight into the RAM read address, the mr_col charge path into the mr_tx counters, and the mr_tile lone-start path. |
 | One-flit packets run below link rate | A single flow of one-flit packets gets about half the link, because a lane is granted at most every four cycles (three cycles of blackout). The input window turns over at about 0.8 packets per cycle. Two-flit packets reach full rate. |
 | COL_BUF_FLITS is not sized by measurement | The column buffers hold 12 flits. The uniform throughput test must confirm this. |
-| Single flow below link rate | top2-flow fails: one input to one output VC reaches 0.25, 0.50, 0.75, 0.995 and 0.64 of link rate for 1, 2, 3, 4 and 9 flits against 0.9 for two flits and more. |
+| Single flow below link rate | top2-flow fails. One input to one output VC reaches 0.25, 0.50 and 0.75 of link rate for 1 to 3 flits, 1.00 for 4 and 5 flits and 0.86, 0.78, 0.73 and 0.69 for 6 to 9 flits, against 0.5 for one flit and 0.9 for two and more. Up to four flits the lane loop sets the rate. A lane is granted at most every four cycles, and with two-request slots the slot never holds two ungranted requests when the allocator looks at it, so no two-request grant forms. From six flits the row buffer room loop sets it. A head waits for the room of the flits before it, and a flit on the row bus in cycle t frees room for a head on the row bus in cycle t + 5. Packets alternating between the two classes reach 0.498 for one flit, 0.92 for two and at least 0.90 for three to nine. |
 | Six mutants survive | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. |
 | Missing tests | A hot spot with a late-starting input (review S3) and the top-level tests at TILE_DIM 4 and 8 are not in the test list. The ordered pair with saturated ages (review R2) is part of top2-ordered-adaptive. |
 
