@@ -417,8 +417,8 @@ wait RAM. Both RAMs are read when the window fill picks a packet, one cycle
 before the packet enters the window. A result or list link that is written in
 that cycle is kept in a staging flop, and a result that comes in the cycle
 the packet enters is taken from the route bus. A packet never enters the
-window from its wait list before its route result, because results come
-four cycles after the head and the fill takes at least as long.
+window from its wait list before its route result, because the fill passes
+over a list head whose slot still waits in the route FIFO.
 
 8 Congestion metric and field
 =============================

@@ -39,7 +39,7 @@ module mr_ibuf_route
   // --------------------------------------------------------------------------
   // Route pending FIFO
   // --------------------------------------------------------------------------
-  // Results come three cycles after the head is written, so at most three
+  // Results come four cycles after the head is written, so at most four
   // heads wait here. The head length waits with its slot, so the descriptor
   // is written once, with the result.
   localparam int PEND_DEPTH = 4;
@@ -49,6 +49,7 @@ module mr_ibuf_route
   logic [LEN_BITS-1:0] pend_length_q[PEND_DEPTH];
   logic [PEND_BITS-1:0] pend_rd_q;
   logic [PEND_BITS-1:0] pend_wr_q;
+  logic [PEND_DEPTH-1:0] pend_valid_q;
   logic [LEN_BITS-1:0] result_length;
 
   always_ff @(posedge clk) begin
@@ -57,9 +58,16 @@ module mr_ibuf_route
         pend_slot_q[i]   <= '0;
         pend_length_q[i] <= '0;
       end
-      pend_rd_q <= '0;
-      pend_wr_q <= '0;
+      pend_rd_q    <= '0;
+      pend_wr_q    <= '0;
+      pend_valid_q <= '0;
     end else begin
+      if (rtres.valid) begin
+        pend_valid_q[pend_rd_q] <= 1'b0;
+      end
+      if (open_valid) begin
+        pend_valid_q[pend_wr_q] <= 1'b1;
+      end
       if (open_valid) begin
         pend_slot_q[pend_wr_q]   <= open_slot;
         pend_length_q[pend_wr_q] <= open_length;
@@ -75,6 +83,20 @@ module mr_ibuf_route
   assign result_slot   = pend_slot_q[pend_rd_q];
   assign result_length = pend_length_q[pend_rd_q];
   assign result_route  = rtres.route;
+
+  // A slot still waits for its result when it is pending and its result is
+  // not on the route bus in this cycle.
+  function automatic logic unrouted(input logic [SLOT_BITS-1:0] slot);
+    logic found;
+    found = 1'b0;
+    for (int i = 0; i < PEND_DEPTH; i++) begin
+      if (pend_valid_q[i] && (pend_slot_q[i] == slot)
+          && !(rtres.valid && (PEND_BITS'(i) == pend_rd_q))) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Free window places
@@ -141,7 +163,8 @@ module mr_ibuf_route
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       fill_ok[v] = wait_any_q[v] && (place_free[v] != '0)
-                   && !(fill_valid_q && (fill_vc_q == VC_BITS'(v)));
+                   && !(fill_valid_q && (fill_vc_q == VC_BITS'(v)))
+                   && !unrouted(wait_head_q[v]);
       fill_after[v] = fill_ok[v] && (VC_BITS'(v) > fill_rr_q);
     end
 
