@@ -29,7 +29,7 @@ ARGS       ?=
 
 rtl_list = $(if $(filter 8,$(1)),rtl/mr_rtl.f,rtl/mr_td$(1).f)
 
-.PHONY: lint elab test model ci clean perf-latency perf-uniform perf-hotspot
+.PHONY: lint elab test model formal ci clean perf-latency perf-uniform perf-hotspot
 
 # ----------------------------------------------------------------------------
 # Checks
@@ -46,6 +46,9 @@ elab:
 
 test:
 	@scripts/run_tests.sh $(TEST_LIST) $(KNOWN_LIST)
+
+formal:
+	@scripts/formal.sh
 
 model:
 	@test -f model/run.sh || { echo "FAIL  model/run.sh is missing"; exit 1; }

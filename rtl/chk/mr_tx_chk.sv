@@ -14,6 +14,18 @@ module mr_tx_chk
     input logic [      VC_BITS-1:0] charge_vc,
     input logic                     charge_pool,
     input logic [   FLITS_BITS-1:0] charge_flits,
+    input logic                     ret_valid,
+    input logic [      VC_BITS-1:0] ret_vc,
+    input logic                     ret_pool,
+    input logic [CR_COUNT_BITS-1:0] ret_count,
+    input logic                     refund_valid,
+    input logic [      VC_BITS-1:0] refund_vc,
+    input logic                     refund_pool,
+    input logic [   FLITS_BITS-1:0] refund_count,
+    input logic                     ovf_event,
+    input logic                     discard_ev,
+    input logic [      VC_BITS-1:0] event_vc,
+    input logic                     ovf_pending,
     input logic                     epoch,
     input logic                     take_valid,
     input logic                     take_ready,
@@ -70,6 +82,86 @@ module mr_tx_chk
   a_shared_down :
   assert property (@(posedge clk) disable iff (!rst_n) !port_up |=> cnt_shared == '0)
   else $error("%m: shared counter not held at zero");
+
+  // --------------------------------------------------------------------------
+  // Exact update and overflow event
+  // --------------------------------------------------------------------------
+  // The sum is taken wide, so a counter that would wrap shows as a mismatch.
+  localparam int WIDE = CREDIT_BITS + 4;
+  localparam logic [WIDE-1:0] LIMIT = WIDE'(IBUF_FLITS);
+
+  logic [       WIDE-1:0] res_wide      [NUM_VCS];
+  logic [CREDIT_BITS-1:0] res_expect    [NUM_VCS];
+  logic [    NUM_VCS-1:0] res_over;
+  logic [       WIDE-1:0] shared_wide;
+  logic [CREDIT_BITS-1:0] shared_expect;
+  logic                   shared_over;
+  logic                   over;
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      logic here;
+      here          = (ret_valid && (ret_pool == POOL_RESERVE) && (ret_vc == VC_BITS'(v)));
+      res_wide[v]   = WIDE'(cnt_res[v]) + (here ? WIDE'(ret_count) : '0);
+      here          = (refund_valid && (refund_pool == POOL_RESERVE) && (refund_vc == VC_BITS'(v)));
+      res_wide[v]   = res_wide[v] + (here ? WIDE'(refund_count) : '0);
+      here          = (charge_valid && (charge_pool == POOL_RESERVE) && (charge_vc == VC_BITS'(v)));
+      res_wide[v]   = res_wide[v] - (here ? WIDE'(charge_flits) : '0);
+      res_over[v]   = port_up && (res_wide[v] > LIMIT);
+      res_expect[v] = res_over[v] ? CREDIT_BITS'(IBUF_FLITS) : CREDIT_BITS'(res_wide[v]);
+    end
+
+    shared_wide = WIDE'(cnt_shared)
+        + ((ret_valid && (ret_pool == POOL_SHARED)) ? WIDE'(ret_count) : '0)
+        + ((refund_valid && (refund_pool == POOL_SHARED)) ? WIDE'(refund_count) : '0)
+        - ((charge_valid && (charge_pool == POOL_SHARED)) ? WIDE'(charge_flits) : '0);
+    shared_over = port_up && (shared_wide > LIMIT);
+    shared_expect = shared_over ? CREDIT_BITS'(IBUF_FLITS) : CREDIT_BITS'(shared_wide);
+  end
+
+  assign over = (res_over != '0) || shared_over;
+
+  // Previous values in flops, because $past of an array element in a
+  // generate loop is shared between its instances in Verilator 5.052.
+  logic [CREDIT_BITS-1:0] res_expect_q    [NUM_VCS];
+  logic [    NUM_VCS-1:0] res_over_q;
+  logic [CREDIT_BITS-1:0] shared_expect_q;
+  logic                   check_q;
+  logic                   over_q;
+  logic                   pending_q;
+
+  always_ff @(posedge clk) begin
+    res_expect_q    <= res_expect;
+    res_over_q      <= res_over;
+    shared_expect_q <= shared_expect;
+    check_q         <= rst_n && port_up;
+    over_q          <= rst_n && over;
+    pending_q       <= rst_n && ovf_pending;
+  end
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : gen_vc_exact
+    a_res_exact :
+    assert property (@(posedge clk) disable iff (!rst_n) check_q |-> cnt_res[v] == res_expect_q[v])
+    else $error("%m: VC %0d reserve counter %0d, expected %0d", v, cnt_res[v], res_expect_q[v]);
+  end
+
+  a_shared_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) check_q |-> cnt_shared == shared_expect_q)
+  else $error("%m: shared counter %0d, expected %0d", cnt_shared, shared_expect_q);
+
+  a_ovf_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      over_q || pending_q |-> ovf_event || (discard_ev && ovf_pending))
+  else $error("%m: credit overflow without its event");
+
+  a_ovf_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) ovf_event |-> over_q || pending_q)
+  else $error("%m: credit overflow event without an overflow");
+
+  a_ovf_vc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ovf_event && (res_over_q != '0) && !pending_q |-> res_over_q[event_vc])
+  else $error("%m: credit overflow event names VC %0d", event_vc);
 
   // --------------------------------------------------------------------------
   // Output stage
@@ -165,6 +257,18 @@ bind mr_tx mr_tx_chk u_mr_tx_chk (
     .charge_vc   (credit.charge_vc),
     .charge_pool (credit.charge_pool),
     .charge_flits(credit.charge_flits),
+    .ret_valid   (ret_valid),
+    .ret_vc      (in_cr_vc),
+    .ret_pool    (in_cr_pool),
+    .ret_count   (in_cr_count),
+    .refund_valid(refund_valid_q),
+    .refund_vc   (refund_vc_q),
+    .refund_pool (refund_pool_q),
+    .refund_count(refund_count_q),
+    .ovf_event   (cfg.tx_ev.valid && (cfg.tx_ev.code == EV_CREDIT_OVF)),
+    .discard_ev  (cfg.tx_ev.valid && (cfg.tx_ev.code == EV_EPOCH_DISCARD)),
+    .event_vc    (cfg.tx_ev.vc),
+    .ovf_pending (pend_valid_q),
     .epoch       (credit.epoch),
     .take_valid  (out.valid),
     .take_ready  (out.ready),
