@@ -85,7 +85,8 @@ mr_tile, mr_col (with mr_tx) and mr_csr, the reference model self-test, the
 top-level tests at TILE_DIM 2 and the mutant check. `.ci/run` installs what is missing and runs the same
 command. A full run on the 8-core development machine took 27 minutes, most of
 it the top-level testbench build and the mutant check, and ended with
-24 test passes and 6 known failures. `make model` runs the Murphi models with rumur and is not part of CI.
+24 test passes and 6 known failures. `make model` runs the Murphi models with rumur and is not part of CI. `make formal` runs the SymbiYosys proofs
+(doc/architecture.rst section 8) and is not part of CI either.
 
 ## Measured results
 
@@ -108,6 +109,7 @@ printed it.
 | mr_tx output register | 1 cycle (budget) | 1 cycle | unit-col |
 | mr_tile request to lane | 2 cycles (budget) | 2 cycles | unit-tile |
 | mr_tile row buffer to column channel, lone head | 2 cycles (budget) | 2 cycles | unit-tile |
+| Free list, tile arbiter and credit counter proofs | proved at small sizes | 4 of 4 proved unbounded, covers reached | make formal |
 
 The zero-load budget of doc/architecture.rst sums to 18 cycles against the
 requirement of 24.
@@ -123,7 +125,10 @@ and in dv/known_failures.txt.
 | Congestion broadcast is not built | mr_cong, the output metric, the congestion field (sent as 0) and count-0 credit messages (review R4 and R12) are later work. CNT_NONMIN and CNT_REVISED stay at 0. |
 | Requirement figures not measured | Zero-load latency, uniform throughput and the hot-spot wait need the full-size model. A full-size Verilator build of mr_top with the checkers needs more than the machine's 24 GB. Hierarchical verilation of the tile logic fits in 3.3 GB, but the tile checker reaches into those blocks, which hierarchical mode does not allow. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
-| No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf link chase (link RAM output back to its own address in one cycle), the mr_ibuf dispatch choice straight into the RAM read address, the mr_col charge path into the mr_tx counters, and the mr_tile lone-start path. |
+| No synthesis, timing, layout or coverage run | make synth, make pnr and coverage are not set up. Timing risks found by reading: the mr_ibuf link chase (link RAM output back to its own address in one cycle), the mr_ibuf dispatch choice straight into the RAM read address, the mr_col charge path into the mr_tx counters, and the mr_tile lone-start path. |
+| Formal proofs are not in CI | make formal runs the SymbiYosys proofs of doc/architecture.rst section 8 in about two minutes, but make ci does not call it. |
+| Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
+| Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 8.3). |
 | One-flit packets run below link rate | A single flow of one-flit packets gets about half the link, because a lane is granted at most every four cycles (three cycles of blackout). The input window turns over at about 0.8 packets per cycle. Two-flit packets reach full rate. |
 | COL_BUF_FLITS is not sized by measurement | The column buffers hold 12 flits. The uniform throughput test must confirm this. |
 | Credits in the first cycle of link-up are lost | mr_rx raises port_up one cycle after link_up rises, so mr_tx ignores a credit message in the first cycle that link_up is high. The testbench neighbor may advertise in that cycle, and the VC or pool whose advertisement is lost has no credits until the link goes down and up again. top2-credit-shared-s4 fails this way, as do seeds 5 and 7 of credit-cross, seed 7 of credit-race and seeds 7 and 11 of credit-shared. The interface specification (section 4.3, "up from the cycle link_up is seen high") must state which cycle is meant before the RTL or the testbench is changed. |
