@@ -41,13 +41,11 @@ module age_arb_prf #(
   // Reset and previous cycle
   // --------------------------------------------------------------------------
   logic                    init_q = 1'b1;
-  logic [N-1:0]            req_q;
   logic [N-1:0]            waited_q;
   logic [N-1:0][AGE_W-1:0] age_q;
 
   always_ff @(posedge clk) begin
     init_q   <= 1'b0;
-    req_q    <= req;
     age_q    <= age;
     waited_q <= req & ~(taken ? gnt : '0);
   end
