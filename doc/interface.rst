@@ -255,17 +255,17 @@ same port.
 The output class is the packet's class. The output level follows from the
 role of the output port and the phase.
 
-=========  ============  ===========  =======
-Out role   Phase         Level        Rank
-=========  ============  ===========  =======
-endpoint   Ejection      0            7
-local      Source        L0, or L1    1, 2
+=========  ============  =============  =======
+Out role   Phase         Level          Rank
+=========  ============  =============  =======
+endpoint   Ejection      0              7
+local      Source        L0, or L1      1, 2
                          when revised
-global     Source        G0           3
-local      Intermediate  L2           4
-global     Intermediate  G1           5
-local      Destination   L3           6
-=========  ============  ===========  =======
+global     Source        G0             3
+local      Intermediate  L2             4
+global     Intermediate  G1             5
+local      Destination   L3             6
+=========  ============  =============  =======
 
 Any other combination (an ejection to a port that is not an endpoint, a
 destination phase toward a global port) is unroutable. The input rank is 0 on
@@ -610,19 +610,19 @@ cycle
 The requirement figures and the make targets that measure them are listed
 below. Measured values are in the README.
 
-==========================================  ==========  =====================
-Figure                                      Target      Measured by
-==========================================  ==========  =====================
-Zero-load latency, head in to head out      24 cycles   make perf-latency
-Uniform random accepted throughput, 1 to 9  90 %        make perf-uniform
+==========================================  ============  ===================
+Figure                                      Target        Measured by
+==========================================  ============  ===================
+Zero-load latency, head in to head out      24 cycles     make perf-latency
+Uniform random accepted throughput, 1 to 9  90 %          make perf-uniform
 flit packets, 20,000 cycles after 5,000
-Hot spot 63 to 1, 9-flit packets, longest   640 cycles  make perf-hotspot
+Hot spot 63 to 1, 9-flit packets, longest   640 cycles    make perf-hotspot
 head wait
-Minimal global port held at zero credits,   80 %        make perf-adaptive
+Minimal global port held at zero credits,   80 %          make perf-adaptive
 new packets to that group going nonminimal
 within 100 cycles
-Every port idle, packets going nonminimal   at most 2 % make perf-adaptive
-==========================================  ==========  =====================
+Every port idle, packets going nonminimal   at most 2 %   make perf-adaptive
+==========================================  ============  ===================
 
 Zero-load latency counts from the cycle a head is on in_valid to the cycle it
 is on out_valid. The hot-spot wait of a packet counts from the cycle it

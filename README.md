@@ -93,7 +93,8 @@ mr_tile, mr_col (with mr_tx) and mr_csr, the reference model self-test, the
 top-level tests at TILE_DIM 2 and the mutant check. `.ci/run` installs what is missing and runs the same
 command. A full run on the 8-core development machine took 27 minutes, most of
 it the top-level testbench build and the mutant check, and ended with
-24 test passes and 6 known failures. `make model` runs the Murphi models with rumur and is not part of CI.
+24 test passes and 6 known failures. `make model` runs the Murphi models with rumur and is not part of CI. `make formal` runs the SymbiYosys proofs
+(doc/architecture.rst section 10) and is not part of CI either.
 
 ## Measured results
 
@@ -117,6 +118,7 @@ printed it.
 | mr_tx output register | 1 cycle (budget) | 1 cycle | unit-col |
 | mr_tile request to lane | 2 cycles (budget) | 2 cycles | unit-tile |
 | mr_tile row buffer to column channel, lone head | 2 cycles (budget) | 2 cycles | unit-tile |
+| Free list, tile arbiter and credit counter proofs | proved at small sizes | 4 of 4 proved unbounded, covers reached | make formal |
 
 The zero-load budget of doc/architecture.rst sums to 19 cycles against the
 requirement of 24.
@@ -131,7 +133,10 @@ and in dv/known_failures.txt.
 | Denial is not built | The route pipeline produces the alternate route of every adaptive packet that stays minimal, but no tile denies a request and REROUTE_TIMEOUT has no effect, so a packet never moves to its alternate (review R5, R11 and S2). |
 | Requirement figures not measured | Zero-load latency, uniform throughput and the hot-spot wait need the full-size model. A full-size Verilator build of mr_top with the checkers needs more than the machine's 24 GB. Hierarchical verilation of the tile logic fits in 3.3 GB, but the tile checker reaches into those blocks, which hierarchical mode does not allow. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
-| No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf link chase (link RAM output back to its own address in one cycle), the mr_ibuf dispatch choice straight into the RAM read address, the mr_col charge path into the mr_tx counters, and the mr_tile lone-start path. |
+| No synthesis, timing, layout or coverage run | make synth, make pnr and coverage are not set up. Timing risks found by reading: the mr_ibuf link chase (link RAM output back to its own address in one cycle), the mr_ibuf dispatch choice straight into the RAM read address, the mr_col charge path into the mr_tx counters, and the mr_tile lone-start path. |
+| Formal proofs are not in CI | make formal runs the SymbiYosys proofs of doc/architecture.rst section 10 in about two minutes, but make ci does not call it. |
+| Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
+| Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
 | One-flit packets run below link rate | A single flow of one-flit packets gets about half the link, because a lane is granted at most every four cycles (three cycles of blackout). The input window turns over at about 0.8 packets per cycle. Two-flit packets reach full rate. |
 | COL_BUF_FLITS is not sized by measurement | The column buffers hold 12 flits. The uniform throughput test must confirm this. |
 | Single flow below link rate | top2-flow fails. One input to one output VC reaches 0.25, 0.50 and 0.75 of link rate for 1 to 3 flits, 1.00 for 4 and 5 flits and 0.86, 0.78, 0.73 and 0.69 for 6 to 9 flits, against 0.5 for one flit and 0.9 for two and more. Up to four flits the lane loop sets the rate. A lane is granted at most every four cycles, and with two-request slots the slot never holds two ungranted requests when the allocator looks at it, so no two-request grant forms. From six flits the row buffer room loop sets it. A head waits for the room of the flits before it, and a flit on the row bus in cycle t frees room for a head on the row bus in cycle t + 5. Packets alternating between the two classes reach 0.498 for one flit, 0.92 for two and at least 0.90 for three to nine. |
