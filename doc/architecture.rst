@@ -415,10 +415,9 @@ with the head length, which waits for it in the route FIFO. A packet that
 finds the window of its VC full is queued on a wait list linked through the
 wait RAM. Both RAMs are read when the window fill picks a packet, one cycle
 before the packet enters the window. A result or list link that is written in
-that cycle is kept in a staging flop, and a result that comes in the cycle
-the packet enters is taken from the route bus. A packet never enters the
-window from its wait list before its route result, because the fill passes
-over a list head whose slot still waits in the route FIFO.
+that cycle is kept in a staging flop. A packet never enters the window from
+its wait list before its route result, because the fill passes over a list
+head whose slot still waits in the route FIFO.
 
 8 Congestion metric and field
 =============================

@@ -153,7 +153,6 @@ module mr_ibuf_route
   logic                  append;
   logic                  link_we;
   logic  [SLOT_BITS-1:0] link_wa;
-  logic                  bypass;
   desc_t                 desc_in;
   desc_t                 desc_out;
   desc_t                 fill_desc;
@@ -187,14 +186,12 @@ module mr_ibuf_route
   assign append = open_valid && !direct;
   assign link_we = append && wait_any_q[open_vc];
   assign link_wa = wait_tail_q[open_vc];
-  assign bypass = rtres.valid && (result_slot == fill_slot_q);
 
   // --------------------------------------------------------------------------
   // Descriptor and wait RAMs
   // --------------------------------------------------------------------------
   // Both are read in stage A. A word written in that same cycle is kept in
-  // a flop for stage B instead, and a result that comes in stage B itself
-  // is taken from the route bus.
+  // a flop for stage B instead.
   assign desc_in.length = result_length;
   assign desc_in.route = rtres.route;
 
@@ -251,12 +248,7 @@ module mr_ibuf_route
     fill_next_q <= open_slot;
   end
 
-  always_comb begin
-    fill_desc = fill_desc_hit_q ? fill_desc_q : desc_out;
-    if (bypass) begin
-      fill_desc = desc_in;
-    end
-  end
+  assign fill_desc = fill_desc_hit_q ? fill_desc_q : desc_out;
 
   // wait lists
   // A list empties when its only packet is taken, seen as head equal to tail.

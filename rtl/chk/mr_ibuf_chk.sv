@@ -68,7 +68,6 @@ module mr_ibuf_chk
     // window fill
     input logic                 fill_valid,
     input logic [SLOT_BITS-1:0] fill_slot,
-    input logic                 fill_bypass,
     input logic [SLOT_BITS-1:0] result_slot,
 
     // route results
@@ -292,8 +291,7 @@ module mr_ibuf_chk
   end
 
   a_fill_routed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fill_valid |-> routed[fill_slot] || fill_bypass)
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> routed[fill_slot])
   else $error("%m: window fill of slot %0d before its route result", fill_slot);
 
   // --------------------------------------------------------------------------
@@ -548,7 +546,6 @@ bind mr_ibuf mr_ibuf_chk u_chk (
     .wait_rd_addr    (u_route.u_wait.rd_addr),
     .fill_valid      (u_route.fill_valid_q),
     .fill_slot       (u_route.fill_slot_q),
-    .fill_bypass     (u_route.bypass),
     .result_slot     (result_slot),
     .rtres_valid     (rtres.valid),
     .rtres_vc        (rtres.route.in_vc),

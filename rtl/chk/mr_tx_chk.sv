@@ -136,7 +136,7 @@ module mr_tx_chk
     res_expect_q    <= res_expect;
     res_over_q      <= res_over;
     shared_expect_q <= shared_expect;
-    check_q         <= rst_n && port_up;
+    check_q         <= rst_n && port_up_next;
     over_q          <= rst_n && over;
     pending_q       <= rst_n && ovf_pending;
   end

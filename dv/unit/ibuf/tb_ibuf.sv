@@ -130,7 +130,6 @@ module tb_ibuf;
   int ev_seen            [         16] [NUM_VCS];
   int ev_expect          [         16] [NUM_VCS];
   int cov_fill;
-  int cov_bypass;
   int cov_fast;
   int cov_two;
   int cov_gdrop;
@@ -775,7 +774,6 @@ module tb_ibuf;
       for (int c = 0; c < TILE_DIM; c++) row.room_ret[c] <= ret[c];
 
       if (dut.u_route.fill_valid_q) cov_fill++;
-      if (dut.u_route.fill_valid_q && dut.u_route.bypass) cov_bypass++;
       if (dut.u_window.fast_valid) cov_fast++;
       if (dut.u_dispatch.queue_count_q == 2'd2) cov_queue_full++;
       if (dut.u_store.u_free.pop) cov_reuse++;
@@ -1233,7 +1231,6 @@ module tb_ibuf;
     if (!$value$plusargs("pkts=%d", count)) count = 4000;
     verbose        = $test$plusargs("verbose");
     cov_fill       = 0;
-    cov_bypass     = 0;
     cov_fast       = 0;
     cov_two        = 0;
     cov_gdrop      = 0;
@@ -1289,9 +1286,8 @@ module tb_ibuf;
     phase_first_flit();
     phase_full("full buffer at the end");
 
-    $display(
-        "tb_ibuf: coverage: window fills %0d (with route bypass %0d), fast starts %0d, queue full %0d",
-        cov_fill, cov_bypass, cov_fast, cov_queue_full);
+    $display("tb_ibuf: coverage: window fills %0d, fast starts %0d, queue full %0d", cov_fill,
+             cov_fast, cov_queue_full);
     $display(
         "tb_ibuf: coverage: two-tag grants %0d, drop grants %0d, route drops %0d, second request to a target %0d",
         cov_two, cov_gdrop, cov_rdrop, cov_slot_full);
@@ -1305,7 +1301,7 @@ module tb_ibuf;
         cov_cut_hold, cov_cut_ram, cov_cut_wait, cov_cut_first);
     $display("tb_ibuf: coverage: truncated drops %0d, truncation after the head alone %0d",
              cov_drop_trunc, cov_head_cut);
-    if (cov_fill == 0 || cov_bypass == 0 || cov_fast == 0 || cov_queue_full == 0 || cov_two == 0
+    if (cov_fill == 0 || cov_fast == 0 || cov_queue_full == 0 || cov_two == 0
         || cov_gdrop == 0 || cov_rdrop == 0 || cov_slot_full == 0 || cov_early == 0
         || cov_form_tail == 0 || cov_form_extra == 0 || cov_reuse == 0 || cov_jump == 0
         || cov_link_hold == 0 || cov_cut_hold == 0 || cov_cut_ram == 0 || cov_cut_wait == 0
