@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, elab, test, model and CI entry points
+# Makefile : lint, elab, test, model, synth and CI entry points
 # ============================================================================
 
 SHELL     := /bin/bash
@@ -19,6 +19,7 @@ ELAB_DIMS  ?= 2
 # tiles' elements of its column interfaces undriven, so its two logic blocks
 # stand in for it.
 ELAB_UNITS ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile_slots mr_tile_switch mr_col mr_tx mr_csr
+SYN_UNITS  ?= $(ELAB_UNITS)
 TEST_LIST  ?= dv/tests.txt
 KNOWN_LIST ?= dv/known_failures.txt
 
@@ -29,7 +30,7 @@ ARGS       ?=
 
 rtl_list = $(if $(filter 8,$(1)),rtl/mr_rtl.f,rtl/mr_td$(1).f)
 
-.PHONY: lint elab test model ci clean perf-latency perf-uniform perf-hotspot
+.PHONY: lint elab test model synth ci clean perf-latency perf-uniform perf-hotspot
 
 # ----------------------------------------------------------------------------
 # Checks
@@ -50,6 +51,9 @@ test:
 model:
 	@test -f model/run.sh || { echo "FAIL  model/run.sh is missing"; exit 1; }
 	@bash model/run.sh
+
+synth:
+	@scripts/synth.sh $(SYN_UNITS)
 
 # ----------------------------------------------------------------------------
 # Unit testbench: make unit-<name> [DIM=2|4|8] [SEED=n] [ARGS=plusargs]

@@ -1,0 +1,60 @@
+# ============================================================================
+# mr_unit.sdc : 425 MHz clock and boundary budget of one unit
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Clock, in ps
+# ----------------------------------------------------------------------------
+set clk_period 2353
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# ----------------------------------------------------------------------------
+# Boundary budget
+# ----------------------------------------------------------------------------
+# A unit output comes from a flop or, for a ready, from a little logic, and
+# the receiving unit may use it in its first stage. The maximum input delay
+# gives the sender 30 % of the period for clock to output, a ready term and
+# the wire, and the maximum output delay keeps the same share for the
+# receiver's first stage. The minimum input delay is just under the fastest
+# clock to output of a flop at the slow corner (69 ps for DFFHQNx1), and the
+# minimum output delay stands for a receiving flop with no logic before it.
+set in_max_pct  0.30
+set out_max_pct 0.30
+set in_min      60
+set out_min     0
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -max [expr {$clk_period * $in_max_pct}]  -clock clk $data_inputs
+set_input_delay  -min $in_min                             -clock clk $data_inputs
+set_output_delay -max [expr {$clk_period * $out_max_pct}] -clock clk [all_outputs]
+set_output_delay -min $out_min                            -clock clk [all_outputs]
+
+# Combinational crossings
+# mr_col sends the credit charge in the cycle it decides the grant and mr_tx
+# applies it in the same cycle, and mr_tx drives the output arbiter's ready
+# from its output register and out_ready. Neither end of these ports is a
+# flop, so the period is split evenly between the two units.
+set split_pct   0.50
+set split_ports {credit.charge_* out.ready}
+
+set_input_delay  -max [expr {$clk_period * $split_pct}] -clock clk \
+  [get_ports -quiet -filter "direction == input" $split_ports]
+set_output_delay -max [expr {$clk_period * $split_pct}] -clock clk \
+  [get_ports -quiet -filter "direction == output" $split_ports]
+
+# ----------------------------------------------------------------------------
+# Drive and load
+# ----------------------------------------------------------------------------
+# rst_n keeps an ideal driver. Its fanout tree is built at placement, and
+# before that one unbuffered net reaches every flop of the unit. The output
+# load is about four gate inputs, in fF.
+set driven_inputs {}
+foreach port $data_inputs {
+  if {[get_full_name $port] ne "rst_n"} {
+    lappend driven_inputs $port
+  }
+}
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $driven_inputs
+set_load 2.0 [all_outputs]
