@@ -38,7 +38,7 @@ done
 # ----------------------------------------------------------------------------
 # RAM wrapper on macros
 # ----------------------------------------------------------------------------
-if verilator --binary --timing -j 2 -Wall +define+SYNTHESIS --top-module tb_ram_macros \
+if verilator --binary --timing -j 2 -Wall +define+MR_RAM_MACROS --top-module tb_ram_macros \
   -Mdir "$out/ram" -o sim rtl/mem/mr_ram_1r1w.sv syn/models/*.sv \
   syn/tb_ram_case.sv syn/tb_ram_macros.sv >"$out/ram.build.log" 2>&1 &&
   "$out/ram/sim" >"$out/ram.log" 2>&1 &&

@@ -23,6 +23,7 @@ read_list = $(if $(1),$(foreach entry,$(shell sed -e 's://.*::' $(REPO_DIR)/$(1)
 export VERILOG_FILES  := $(addprefix $(REPO_DIR)/,$(call read_list,rtl/mr_rtl.f)) \
                          $(sort $(wildcard $(SYN_DIR)/models/*.sv))
 export SDC_FILE        = $(SYN_DIR)/mr_unit.sdc
+export VERILOG_DEFINES = -D MR_RAM_MACROS
 
 # ----------------------------------------------------------------------------
 # Synthesis

@@ -72,9 +72,10 @@ module mr_ram_1r1w #(
   endfunction
 
   // The flow refuses an inferred memory above FLOP_MAX_BITS, so the synthesis
-  // build tiles a larger array from the platform's 1R1W register file macros.
-  // Simulation keeps the behavioral model.
-`ifdef SYNTHESIS
+  // build (MR_RAM_MACROS) tiles a larger array from the platform's 1R1W
+  // register file macros. Simulation and elaboration keep the behavioral
+  // model. SYNTHESIS is not used, because Yosys defines it for every read.
+`ifdef MR_RAM_MACROS
   localparam int FLOP_MAX_BITS = 4096;
   localparam bit USE_MACROS = (DEPTH * WIDTH > FLOP_MAX_BITS);
 `else
@@ -102,7 +103,11 @@ module mr_ram_1r1w #(
       end
     end
 
-  end else begin : g_macros
+  end
+
+  // The macros are known only to the synthesis build.
+`ifdef MR_RAM_MACROS
+  if (USE_MACROS) begin : g_macros
 
     // ------------------------------------------------------------------------
     // Macro array
@@ -195,5 +200,6 @@ module mr_ram_1r1w #(
     end
 
   end
+`endif
 
 endmodule
