@@ -106,6 +106,60 @@ printed it.
 The zero-load budget of doc/architecture.rst sums to 18 cycles against the
 requirement of 24.
 
+## Synthesis
+
+`make synth` synthesizes every unit alone at full size (TILE_DIM 8) with the
+stock OpenROAD flow on ASAP7 and times it with OpenSTA at the slow corner
+(WC, RVT) against the 425 MHz clock (2,353 ps). The settings are in
+syn/config.mk and syn/mr_unit.sdc, and scripts/synth.sh runs the units one
+after another. The two logic blocks of mr_tile stand in for the tile. Units
+with interface ports are synthesized as they are, and slang turns those ports
+into plain ports. The target fails when a unit does not synthesize, a report
+line is missing, check_setup reports a problem, or a setup or hold slack is
+negative. The run below took 76 minutes on the 8-core development machine,
+shared with other jobs, and mr_tile_slots alone took 30. A synthesizable
+mr_ibuf will add about 20 minutes.
+
+Every port has an input or output delay of 30 % of the period, with minimum
+delays of 60 ps (input) and 0 ps (output). The credit charge and the output
+ready cross between mr_col and mr_tx with no flop at either end, so their
+ports take 50 % of the period on each side. rst_n keeps an ideal driver
+because its fanout tree is built at placement. No wire load is modelled.
+
+mr_ram_1r1w keeps its behavioral model in simulation and elaboration. In the
+synthesis build (MR_RAM_MACROS, set by syn/config.mk) an array of more than
+4,096 bits is tiled from the platform's 1R1W register file macros
+(fakeregfile_128x64, 64x64 or 32x46, whichever gives the least area), and
+smaller arrays stay in flops. The macros' simulation models are in
+syn/models, and syn/tb_ram_macros.sv, which make synth runs first, checks the
+tiled wrapper against a reference array for five shapes.
+
+The results of the last run are listed below. Area includes the macros.
+
+| Unit | Cells | Area (um2) | Flops | Macros | Setup slack (ps) | Critical path |
+|---|---|---|---|---|---|---|
+| mr_rx | 9,504 | 1,238.9 | 1,186 | 0 | 642.6 | port_id[0] to u_credit.pending_q[1][0] |
+| mr_route | 8,282 | 3,295.1 | 1,382 | 8 | 908.2 | cfg.port_mask[0] to cand.port_mask[0] |
+| mr_adapt | 665 | 72.4 | 26 | 0 | 897.6 | cand.roles[99] to sel.roles[99] |
+| mr_vcsel | 573 | 59.2 | 26 | 0 | 1,097.2 | sel.port[0] to rtres.route[34] |
+| mr_ibuf | | | | | | fails synthesis (see the known issues) |
+| mr_tile_slots | 230,015 | 30,356.8 | 25,344 | 0 | 788.3 | cgnt[83] to gnt_q[0][33] |
+| mr_tile_switch | 274,108 | 36,728.5 | 43,832 | 0 | 1,073.3 | col_id[0] to g_in[7].g_cls[1].u_buf.mem[6][191] |
+| mr_col | 312,835 | 42,735.2 | 55,065 | 0 | -246.7 | credit.cnt_shared[5] to credit.charge_valid |
+| mr_tx | 3,445 | 456.6 | 400 | 0 | 246.3 | crret.port_up to out.ready |
+| mr_csr | 183,864 | 23,720.6 | 24,167 | 0 | 663.5 | rst_n to s_axi_bvalid |
+
+Each unit except mr_csr is placed 64 times in the core. Without mr_ibuf, the
+core comes to 7.38 mm2 of cells and macros, with 512 macros (the group
+tables). The flit RAMs of mr_ibuf add 1,024 fakeregfile_128x64 macros (16 per
+port, 0.28 mm2). With the trial figure for mr_ibuf (see the known issues) the
+core would come to about 9.8 mm2 and 1,536 macros. Placement, buffering and
+wires are not in these figures.
+
+The lone-start path of mr_tile_switch, from a row buffer's state through the
+lone check and the start length into room_q, is its slowest path between
+flops, at 1,217 ps with a slack of 1,113.5 ps.
+
 ## Known issues
 
 Every item below is open. Failing tests named here are kept in the test list
@@ -117,7 +171,9 @@ and in dv/known_failures.txt.
 | Congestion broadcast is not built | mr_cong, the output metric, the congestion field (sent as 0) and count-0 credit messages (review R4 and R12) are later work. CNT_NONMIN and CNT_REVISED stay at 0. |
 | Requirement figures not measured | Zero-load latency, uniform throughput and the hot-spot wait need the full-size model. A full-size Verilator build of mr_top with the checkers needs more than the machine's 24 GB. Hierarchical verilation of the tile logic fits in 3.3 GB, but the tile checker reaches into those blocks, which hierarchical mode does not allow. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
-| No synthesis, timing, layout, coverage or formal run | make synth, make pnr, coverage and the SymbiYosys proofs are not set up. Timing risks found by reading: the mr_ibuf next-pointer chase (512 to 1 mux in a one-cycle loop), the mr_col charge path into the mr_tx counters, and the mr_tile lone-start path. |
+| No layout, coverage or formal run | make pnr, coverage and the SymbiYosys proofs are not set up. |
+| mr_ibuf does not synthesize | The flow refuses two arrays of mr_ibuf_route that it infers as memories above 4,096 bits, the descriptor routes desc_route_q (512 x 35) and the wait list links wait_next_q (512 x 9). Both are read without a register at fill_slot_q, so they can only move into mr_ram_1r1w if stage A issues the read and a result or link written to the same slot in that cycle is bypassed. A trial run with the flow's memory limit raised to 20,000 bits, outside make synth, synthesized mr_ibuf to 252,623 cells, 37,428 um2, 38,153 flops and 16 macros with a setup slack of 158.7 ps (row.gnt[40] to the read address of the flit RAM, whose unbuffered net to 16 macros takes 537 ps). The next-pointer chase from u_dispatch.prev_q through next_q back to prev_q takes 993 ps (slack 1,341 ps) and into the macro read address 1,451 ps (slack 852 ps). | |
+| mr_col misses its charge budget | credit.cnt_shared[5] to credit.charge_valid has a setup slack of -246.7 ps (10 charge outputs fail, total -1,952.9 ps). The counters arrive at 30 % of the period and the stage 2 compare, eligibility, VC arbiter and charge OR take 717 ps, against an output budget of 50 %. The fix, not made yet, is to compare the counters in stage 1 and clear the flag of a VC and pool charged in the previous cycle, which starts the path at mr_col flops (about 100 ps). Taken together, the mr_tx counter flop (113 ps), this logic (717 ps) and the mr_tx charge logic (730 ps) fit in the period before wires. |
 | One-flit packets run below link rate | A single flow of one-flit packets gets about half the link, because a lane is granted at most every four cycles (three cycles of blackout). The input window turns over at about 0.8 packets per cycle. Two-flit packets reach full rate. |
 | COL_BUF_FLITS is not sized by measurement | The column buffers hold 12 flits. The uniform throughput test must confirm this. |
 | Credit-return hang at the top level | top2-credit-cross and top2-credit-pool fail: with R = 2 and S = 0 at a neighbor, a packet never leaves after a reserve credit of another VC comes back. This is a hang and must be fixed before a release. |
