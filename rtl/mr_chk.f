@@ -4,9 +4,11 @@
 
 rtl/chk/mr_rx_chk.sv
 rtl/chk/mr_route_chk.sv
+rtl/chk/mr_vcsel_chk.sv
 rtl/chk/mr_col_chk.sv
 rtl/chk/mr_tx_chk.sv
 rtl/chk/mr_csr_chk.sv
 rtl/chk/mr_ibuf_chk.sv
 rtl/chk/mr_tile_chk.sv
 rtl/chk/mr_top_chk.sv
+rtl/chk/mr_cong_chk.sv
