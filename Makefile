@@ -15,10 +15,8 @@ LINT_TOPS  ?= mr_top
 TOP        ?= mr_top
 ELAB_DIMS  ?= 2
 # Yosys needs more than the machine's 24 GB for the whole top at full size,
-# so every unit is elaborated alone at full size. A tile alone leaves the other
-# tiles' elements of its column interfaces undriven, so its two logic blocks
-# stand in for it.
-ELAB_UNITS ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile_slots mr_tile_switch mr_col mr_tx mr_csr
+# so every unit is elaborated alone at full size.
+ELAB_UNITS ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile mr_col mr_tx mr_csr
 TEST_LIST  ?= dv/tests.txt
 KNOWN_LIST ?= dv/known_failures.txt
 

@@ -43,10 +43,11 @@ column o mod TILE_DIM.
 2 Unit boundaries
 =================
 
-Every boundary is a SystemVerilog interface with modports (``rtl/if``). Unless
-a row below says otherwise, a signal is driven from a flop in the unit that
-drives it, and the receiving unit may use it combinationally in its first
-stage. A ready signal may be combinational, but no valid depends on a ready.
+Every boundary except that of the tile is a SystemVerilog interface with
+modports (``rtl/if``). Unless a row below says otherwise, a signal is driven
+from a flop in the unit that drives it, and the receiving unit may use it
+combinationally in its first stage. A ready signal may be combinational, but
+no valid depends on a ready.
 
 The interfaces and their instances are listed in the following table.
 
@@ -68,6 +69,11 @@ In mr_top the column interfaces are indexed by ``column * TILE_DIM +
 local output`` rather than by output number, so that each tile connects to a
 contiguous slice. Tile (r, c) drives element r of the arrays in each of its
 column interfaces and element c of the arrays in each of its row interfaces.
+
+The tile has packed ports indexed by local input and local output, and takes
+its column number on the col_id input. One tile module therefore serves every
+position, and the testbench verilates it once as a hierarchical block. mr_top
+connects the tile ports to the row and column interfaces.
 
 2.1 Intake to input buffer (mr_wr_if)
 -------------------------------------

@@ -187,16 +187,68 @@ module mr_top
   // --------------------------------------------------------------------------
   // Tiles
   // --------------------------------------------------------------------------
+  // Tile (r, c) takes local input i from row interface r * TILE_DIM + i and
+  // local output lo from column interface c * TILE_DIM + lo. Its ports are
+  // flat, so that one tile module serves every position.
   for (genvar r = 0; r < TILE_DIM; r++) begin : g_row
     for (genvar c = 0; c < TILE_DIM; c++) begin : g_col
-      mr_tile #(
-          .ROW(r),
-          .COL(c)
-      ) u_tile (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .rows (row_if[r*TILE_DIM+:TILE_DIM]),
-          .cols (col_if[c*TILE_DIM+:TILE_DIM])
+      logic         [TILE_DIM-1:0]                  req_valid;
+      mr_req_t      [TILE_DIM-1:0]                  req;
+      logic         [TILE_DIM-1:0]                  flit_valid;
+      mr_fab_flit_t [TILE_DIM-1:0]                  flit;
+      logic         [TILE_DIM-1:0][  TILE_BITS-1:0] flit_col;
+      logic         [TILE_DIM-1:0]                  gnt_valid;
+      mr_gnt_t      [TILE_DIM-1:0]                  gnt;
+      logic         [TILE_DIM-1:0][NUM_CLASSES-1:0] room_ret;
+      mr_lane_t     [TILE_DIM-1:0][    NUM_VCS-1:0] lane;
+      logic         [TILE_DIM-1:0]                  cflit_valid;
+      mr_fab_flit_t [TILE_DIM-1:0]                  cflit;
+      logic         [TILE_DIM-1:0]                  cgnt_valid;
+      mr_cgnt_t     [TILE_DIM-1:0]                  cgnt;
+      logic         [TILE_DIM-1:0][NUM_CLASSES-1:0] col_room_ret;
+
+      // row side
+      for (genvar i = 0; i < TILE_DIM; i++) begin : g_in
+        assign req_valid[i]                      = row_if[r*TILE_DIM+i].req_valid;
+        assign req[i]                            = row_if[r*TILE_DIM+i].req;
+        assign flit_valid[i]                     = row_if[r*TILE_DIM+i].flit_valid;
+        assign flit[i]                           = row_if[r*TILE_DIM+i].flit;
+        assign flit_col[i]                       = row_if[r*TILE_DIM+i].flit_col;
+
+        assign row_if[r*TILE_DIM+i].gnt_valid[c] = gnt_valid[i];
+        assign row_if[r*TILE_DIM+i].gnt[c]       = gnt[i];
+        assign row_if[r*TILE_DIM+i].room_ret[c]  = room_ret[i];
+      end
+
+      // column side
+      for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_out
+        assign col_if[c*TILE_DIM+lo].lane[r]        = lane[lo];
+        assign col_if[c*TILE_DIM+lo].cflit_valid[r] = cflit_valid[lo];
+        assign col_if[c*TILE_DIM+lo].cflit[r]       = cflit[lo];
+
+        assign cgnt_valid[lo]                       = col_if[c*TILE_DIM+lo].gnt_valid[r];
+        assign cgnt[lo]                             = col_if[c*TILE_DIM+lo].gnt[r];
+        assign col_room_ret[lo]                     = col_if[c*TILE_DIM+lo].room_ret[r];
+      end
+
+      mr_tile u_tile (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .col_id      (TILE_BITS'(c)),
+          .req_valid   (req_valid),
+          .req         (req),
+          .flit_valid  (flit_valid),
+          .flit        (flit),
+          .flit_col    (flit_col),
+          .gnt_valid   (gnt_valid),
+          .gnt         (gnt),
+          .room_ret    (room_ret),
+          .lane        (lane),
+          .cflit_valid (cflit_valid),
+          .cflit       (cflit),
+          .cgnt_valid  (cgnt_valid),
+          .cgnt        (cgnt),
+          .col_room_ret(col_room_ret)
       );
     end
   end

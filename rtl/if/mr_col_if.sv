@@ -14,15 +14,6 @@ interface mr_col_if;
   mr_cgnt_t                       gnt        [TILE_DIM];
   logic         [NUM_CLASSES-1:0] room_ret   [TILE_DIM];
 
-  modport tile(
-      output lane,
-      output cflit_valid,
-      output cflit,
-      input gnt_valid,
-      input gnt,
-      input room_ret
-  );
-
   modport col(
       input lane,
       input cflit_valid,

@@ -29,15 +29,4 @@ interface mr_row_if;
       input gnt,
       input room_ret
   );
-
-  modport tile(
-      input req_valid,
-      input req,
-      input flit_valid,
-      input flit,
-      input flit_col,
-      output gnt_valid,
-      output gnt,
-      output room_ret
-  );
 endinterface

@@ -8,7 +8,6 @@ module tb_tile;
   // --------------------------------------------------------------------------
   // Setup
   // --------------------------------------------------------------------------
-  localparam int ROW = TILE_DIM - 1;
   localparam int COL = TILE_DIM / 2;
   localparam int NUM_BUFS = TILE_DIM * NUM_CLASSES;
   localparam int NUM_SLOTS = TILE_DIM * TILE_DIM * NUM_VCS;
@@ -22,54 +21,77 @@ module tb_tile;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  mr_row_if rows[TILE_DIM] ();
-  mr_col_if cols[TILE_DIM] ();
-
-  mr_tile #(
-      .ROW(ROW),
-      .COL(COL)
-  ) dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .rows (rows),
-      .cols (cols)
-  );
-
   // Driven by the testbench
-  logic                           d_req_valid  [TILE_DIM];
-  mr_req_t                        d_req        [TILE_DIM];
-  logic                           d_flit_valid [TILE_DIM];
-  mr_fab_flit_t                   d_flit       [TILE_DIM];
-  logic         [  TILE_BITS-1:0] d_flit_col   [TILE_DIM];
-  logic                           d_cgnt_valid [TILE_DIM];
-  mr_cgnt_t                       d_cgnt       [TILE_DIM];
-  logic         [NUM_CLASSES-1:0] d_croom      [TILE_DIM];
+  logic                                            d_req_valid   [TILE_DIM];
+  mr_req_t                                         d_req         [TILE_DIM];
+  logic                                            d_flit_valid  [TILE_DIM];
+  mr_fab_flit_t                                    d_flit        [TILE_DIM];
+  logic         [  TILE_BITS-1:0]                  d_flit_col    [TILE_DIM];
+  logic                                            d_cgnt_valid  [TILE_DIM];
+  mr_cgnt_t                                        d_cgnt        [TILE_DIM];
+  logic         [NUM_CLASSES-1:0]                  d_croom       [TILE_DIM];
 
   // Seen from the tile
-  logic                           o_gnt_valid  [TILE_DIM];
-  mr_gnt_t                        o_gnt        [TILE_DIM];
-  logic         [NUM_CLASSES-1:0] o_room_ret   [TILE_DIM];
-  mr_lane_t     [    NUM_VCS-1:0] o_lane       [TILE_DIM];
-  logic                           o_cflit_valid[TILE_DIM];
-  mr_fab_flit_t                   o_cflit      [TILE_DIM];
+  logic                                            o_gnt_valid   [TILE_DIM];
+  mr_gnt_t                                         o_gnt         [TILE_DIM];
+  logic         [NUM_CLASSES-1:0]                  o_room_ret    [TILE_DIM];
+  mr_lane_t     [    NUM_VCS-1:0]                  o_lane        [TILE_DIM];
+  logic                                            o_cflit_valid [TILE_DIM];
+  mr_fab_flit_t                                    o_cflit       [TILE_DIM];
+
+  // The tile ports are packed
+  logic         [   TILE_DIM-1:0]                  p_req_valid;
+  mr_req_t      [   TILE_DIM-1:0]                  p_req;
+  logic         [   TILE_DIM-1:0]                  p_flit_valid;
+  mr_fab_flit_t [   TILE_DIM-1:0]                  p_flit;
+  logic         [   TILE_DIM-1:0][  TILE_BITS-1:0] p_flit_col;
+  logic         [   TILE_DIM-1:0]                  p_gnt_valid;
+  mr_gnt_t      [   TILE_DIM-1:0]                  p_gnt;
+  logic         [   TILE_DIM-1:0][NUM_CLASSES-1:0] p_room_ret;
+  mr_lane_t     [   TILE_DIM-1:0][    NUM_VCS-1:0] p_lane;
+  logic         [   TILE_DIM-1:0]                  p_cflit_valid;
+  mr_fab_flit_t [   TILE_DIM-1:0]                  p_cflit;
+  logic         [   TILE_DIM-1:0]                  p_cgnt_valid;
+  mr_cgnt_t     [   TILE_DIM-1:0]                  p_cgnt;
+  logic         [   TILE_DIM-1:0][NUM_CLASSES-1:0] p_croom;
 
   for (genvar k = 0; k < TILE_DIM; k++) begin : g_wire
-    assign rows[k].req_valid      = d_req_valid[k];
-    assign rows[k].req            = d_req[k];
-    assign rows[k].flit_valid     = d_flit_valid[k];
-    assign rows[k].flit           = d_flit[k];
-    assign rows[k].flit_col       = d_flit_col[k];
-    assign o_gnt_valid[k]         = rows[k].gnt_valid[COL];
-    assign o_gnt[k]               = rows[k].gnt[COL];
-    assign o_room_ret[k]          = rows[k].room_ret[COL];
+    assign p_req_valid[k]   = d_req_valid[k];
+    assign p_req[k]         = d_req[k];
+    assign p_flit_valid[k]  = d_flit_valid[k];
+    assign p_flit[k]        = d_flit[k];
+    assign p_flit_col[k]    = d_flit_col[k];
+    assign o_gnt_valid[k]   = p_gnt_valid[k];
+    assign o_gnt[k]         = p_gnt[k];
+    assign o_room_ret[k]    = p_room_ret[k];
 
-    assign cols[k].gnt_valid[ROW] = d_cgnt_valid[k];
-    assign cols[k].gnt[ROW]       = d_cgnt[k];
-    assign cols[k].room_ret[ROW]  = d_croom[k];
-    assign o_lane[k]              = cols[k].lane[ROW];
-    assign o_cflit_valid[k]       = cols[k].cflit_valid[ROW];
-    assign o_cflit[k]             = cols[k].cflit[ROW];
+    assign p_cgnt_valid[k]  = d_cgnt_valid[k];
+    assign p_cgnt[k]        = d_cgnt[k];
+    assign p_croom[k]       = d_croom[k];
+    assign o_lane[k]        = p_lane[k];
+    assign o_cflit_valid[k] = p_cflit_valid[k];
+    assign o_cflit[k]       = p_cflit[k];
   end
+
+  mr_tile dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .col_id      (TILE_BITS'(COL)),
+      .req_valid   (p_req_valid),
+      .req         (p_req),
+      .flit_valid  (p_flit_valid),
+      .flit        (p_flit),
+      .flit_col    (p_flit_col),
+      .gnt_valid   (p_gnt_valid),
+      .gnt         (p_gnt),
+      .room_ret    (p_room_ret),
+      .lane        (p_lane),
+      .cflit_valid (p_cflit_valid),
+      .cflit       (p_cflit),
+      .cgnt_valid  (p_cgnt_valid),
+      .cgnt        (p_cgnt),
+      .col_room_ret(p_croom)
+  );
 
   // --------------------------------------------------------------------------
   // Model state

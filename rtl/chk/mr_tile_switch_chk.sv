@@ -1,0 +1,142 @@
+// ============================================================================
+// mr_tile_switch_chk.sv : row buffer and column channel checks
+// ============================================================================
+
+module mr_tile_switch_chk
+  import mr_pkg::*;
+#(
+    localparam int NUM_BUFS   = TILE_DIM * NUM_CLASSES,
+    localparam int COUNT_BITS = $clog2(ROW_BUF_FLITS + 1)
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic         [   NUM_BUFS-1:0]                buf_write,
+    input logic         [   NUM_BUFS-1:0]                buf_pop,
+    input logic         [ COUNT_BITS-1:0]                buf_count   [NUM_BUFS],
+    input logic         [   NUM_BUFS-1:0][ AGE_BITS-1:0] buf_age,
+    input logic         [   NUM_BUFS-1:0]                out_from    [TILE_DIM],
+    input logic         [NUM_CLASSES-1:0][ROOM_BITS-1:0] out_room    [TILE_DIM],
+    input logic                                          cflit_valid [TILE_DIM],
+    input mr_fab_flit_t                                  cflit       [TILE_DIM],
+    input logic         [NUM_CLASSES-1:0]                col_room_ret[TILE_DIM]
+);
+
+  // Previous values are kept in explicit flops. Verilator 5.052 shares the
+  // $past state of an assertion between the instances of a generate loop.
+
+  // --------------------------------------------------------------------------
+  // Row buffers
+  // --------------------------------------------------------------------------
+  for (genvar b = 0; b < NUM_BUFS; b++) begin : g_buf
+    logic [TILE_DIM-1:0] feeders;
+    logic [AGE_BITS-1:0] age;
+    logic [AGE_BITS-1:0] age_q;
+    logic                held_q;
+
+    assign age = buf_age[b];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_q <= 1'b0;
+      end else begin
+        held_q <= (buf_count[b] != '0) && !buf_pop[b];
+      end
+      age_q <= age;
+    end
+
+    for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_out
+      assign feeders[lo] = out_from[lo][b];
+    end
+
+    a_buf_write_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buf_write[b] |-> buf_count[b] < COUNT_BITS'(ROW_BUF_FLITS));
+
+    a_buf_pop_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) buf_pop[b] |-> buf_count[b] != '0);
+
+    a_buf_one_feeder :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(feeders));
+
+    a_buf_age_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_q |-> (32'(age) == 32'(age_q) + 1) || (age == AGE_MAX && age_q == AGE_MAX));
+  end
+
+  // --------------------------------------------------------------------------
+  // Column channels
+  // --------------------------------------------------------------------------
+  // Room is tracked from the channel itself: a head takes length + 1, a
+  // returned flit gives one back and a short packet refunds the rest.
+  for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_chan
+    logic                               open_q;
+    logic        [ FLITS_BITS-1:0]      need_q;
+    logic        [ FLITS_BITS-1:0]      sent_q;
+    logic signed [NUM_CLASSES-1:0][7:0] room_q;
+    logic                               cls;
+    logic        [ FLITS_BITS-1:0]      need;
+    logic        [ FLITS_BITS-1:0]      sent;
+
+    assign cls  = cflit[lo].vc[VC_BITS-1];
+    assign need = cflit[lo].head ? FLITS_BITS'(cflit[lo].length) + FLITS_BITS'(1) : need_q;
+    assign sent = cflit[lo].head ? FLITS_BITS'(1) : sent_q + FLITS_BITS'(1);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        open_q <= 1'b0;
+        need_q <= '0;
+        sent_q <= '0;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          room_q[c] <= 8'(COL_BUF_FLITS);
+        end
+      end else begin
+        if (cflit_valid[lo]) begin
+          open_q <= !cflit[lo].tail;
+          need_q <= need;
+          sent_q <= sent;
+        end
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          room_q[c] <= room_q[c] + 8'(col_room_ret[lo][c])
+              - ((cflit_valid[lo] && cflit[lo].head && (cls == 1'(c))) ? 8'(need) : 8'd0)
+              + ((cflit_valid[lo] && cflit[lo].tail && (cls == 1'(c))) ? 8'(need - sent) : 8'd0);
+        end
+      end
+    end
+
+    a_chan_interleave :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cflit_valid[lo] |-> (cflit[lo].head == !open_q));
+
+    a_chan_lout :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cflit_valid[lo] && cflit[lo].head |-> cflit[lo].lout == TILE_BITS'(lo));
+
+    a_chan_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cflit_valid[lo] && cflit[lo].head |-> room_q[cls] >= 8'(need));
+
+    a_chan_overrun :
+    assert property (@(posedge clk) disable iff (!rst_n) cflit_valid[lo] |-> sent <= need);
+
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
+      a_room_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          out_room[lo][c] <= ROOM_BITS'(COL_BUF_FLITS));
+    end
+  end
+
+endmodule
+
+bind mr_tile_switch mr_tile_switch_chk u_mr_tile_switch_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .buf_write   (buf_write),
+    .buf_pop     (buf_pop),
+    .buf_count   (buf_count),
+    .buf_age     (buf_age),
+    .out_from    (out_from),
+    .out_room    (out_room),
+    .cflit_valid (cflit_valid),
+    .cflit       (cflit),
+    .col_room_ret(col_room_ret)
+);
