@@ -221,6 +221,13 @@ RouteResult predict(Harness& h, int in_port, const TxPacket& p) {
   return route(h.cfg, h.cfg.bank[h.cfg.selected], in_port, p.vc, p.flits[0].header());
 }
 
+// An adaptive packet may be dropped when any of its legal routes drops it.
+bool may_drop(Harness& h, int in_port, const TxPacket& p) {
+  LegalSet s = legal_routes(h.cfg, h.cfg.bank[h.cfg.selected], in_port, p.vc,
+                            p.flits[0].header());
+  return !s.must_deliver();
+}
+
 // ----------------------------------------------------------------------------
 // Batches that keep the error log from overflowing
 // ----------------------------------------------------------------------------
@@ -306,6 +313,8 @@ void probe_outputs(Harness& h, const std::vector<int>& outs) {
     Header hd;
     if (!head_for(h, o, phase, false, false, hd)) continue;
     hd.src_group = h.cfg.my_group;
+    // ordered, so that adaptive routing cannot take the probe elsewhere
+    hd.ordered = 1;
     std::vector<int> ins;
     int out_vc = -1;
     for (int i = 0; i < h.P; ++i) {

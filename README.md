@@ -98,8 +98,9 @@ it the top-level testbench build and the mutant check, and ended with
 
 ## Measured results
 
-No requirement figure has been measured yet. The three performance tests
-exist in the testbench (perf-latency, perf-uniform and perf-hotspot), but they
+No requirement figure has been measured yet. The four performance tests
+exist in the testbench (perf-latency, perf-uniform, perf-hotspot and
+perf-adaptive), but they
 need the full-size model, which is not built yet (see the known issues). The
 figures measured on the units so far are listed below, each with the test that
 printed it.
@@ -141,7 +142,7 @@ and in dv/known_failures.txt.
 | Credit message one cycle into a link drop | A credit message that mr_rx hands to mr_tx in the cycle link_up falls leaves on out_cr one cycle later, while the port is down. top2-out-down with seeds 3, 4, 5 and 7 and top2-in-down with seed 3 fail on it. These seeds are not in the test list. |
 | Six mutants survive | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. |
 | Credit message after an input goes down | top2-in-down-s2 fails: a credit message reaches out_cr in the second cycle after its input went down, which the interface does not allow. mr_rx loads the message in the last cycle the port is up and hands it to mr_tx in the first down cycle, and mr_tx registers it once more. Seed 2 meets this timing since the input buffer rework, which releases the last slot of a truncated packet one cycle later than before. Seeds 3 and 14 fail in the same way with the previous buffer. |
-| Missing tests | An ordered pair with saturated ages (review R2), a hot spot with a late-starting input (review S3), and the top-level tests at TILE_DIM 4 and 8 are not in the test list. |
+| Missing tests | A hot spot with a late-starting input (review S3) and the top-level tests at TILE_DIM 4 and 8 are not in the test list. The ordered pair with saturated ages (review R2) is part of top2-ordered-adaptive. |
 
 ## Layout
 
