@@ -9,7 +9,9 @@ rtl/chk/mr_col_chk.sv
 rtl/chk/mr_tx_chk.sv
 rtl/chk/mr_csr_chk.sv
 rtl/chk/mr_ibuf_chk.sv
+rtl/chk/mr_ibuf_deny_chk.sv
 rtl/chk/mr_tile_slots_chk.sv
 rtl/chk/mr_tile_switch_chk.sv
+rtl/chk/mr_tile_deny_chk.sv
 rtl/chk/mr_top_chk.sv
 rtl/chk/mr_cong_chk.sv

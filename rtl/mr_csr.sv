@@ -162,6 +162,10 @@ module mr_csr
   logic   [NUM_PORTS-1:0]                  pkt_out_q;
   logic   [NUM_PORTS-1:0]                  nonmin_q;
   logic   [NUM_PORTS-1:0]                  revised_q;
+  logic   [NUM_PORTS-1:0]                  moved;
+  logic   [NUM_PORTS-1:0]                  moved_rev;
+  logic   [NUM_PORTS-1:0]                  moved_q;
+  logic   [NUM_PORTS-1:0]                  moved_rev_q;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
     assign ev_in[p][SRC_RX]   = cfg[p].rx_ev;
@@ -176,6 +180,8 @@ module mr_csr
     assign pkt_out[p]         = cfg[p].tx_pkt_out;
     assign nonmin[p]          = cfg[p].rt_nonmin;
     assign revised[p]         = cfg[p].rt_revised;
+    assign moved[p]           = cfg[p].move_nonmin;
+    assign moved_rev[p]       = cfg[p].move_revised;
   end
 
   // Strobes and events are registered once here, because they arrive from
@@ -189,6 +195,8 @@ module mr_csr
       pkt_out_q  <= '0;
       nonmin_q   <= '0;
       revised_q  <= '0;
+      moved_q     <= '0;
+      moved_rev_q <= '0;
     end else begin
       ev_q       <= ev_in;
       flit_in_q  <= flit_in;
@@ -197,6 +205,8 @@ module mr_csr
       pkt_out_q  <= pkt_out;
       nonmin_q   <= nonmin;
       revised_q  <= revised;
+      moved_q     <= moved;
+      moved_rev_q <= moved_rev;
     end
   end
 
@@ -268,6 +278,8 @@ module mr_csr
         .pkt_out (pkt_out_q[p]),
         .nonmin  (nonmin_q[p]),
         .revised (revised_q[p]),
+        .moved_nonmin (moved_q[p]),
+        .moved_revised(moved_rev_q[p]),
         .ev      (ev_q[p]),
         .clear   (cnt_clear[p]),
         .count   (count[p])

@@ -17,6 +17,8 @@ module mr_csr_counters
     input  logic                                      pkt_out,
     input  logic                                      nonmin,
     input  logic                                      revised,
+    input  logic                                      moved_nonmin,
+    input  logic                                      moved_revised,
     input  mr_ev_t [ NUM_SOURCES-1:0]                 ev,
     input  logic   [NUM_COUNTERS-1:0]                 clear,
     output logic   [NUM_COUNTERS-1:0][COUNT_BITS-1:0] count
@@ -83,8 +85,8 @@ module mr_csr_counters
   assign inc[CNT_PKTS_OUT]  = INC_BITS'(pkt_out);
   assign inc[CNT_DROPS]     = drops_q;
   assign inc[CNT_ERRORS]    = errors_q;
-  assign inc[CNT_NONMIN]    = INC_BITS'(nonmin);
-  assign inc[CNT_REVISED]   = INC_BITS'(revised);
+  assign inc[CNT_NONMIN]    = INC_BITS'(nonmin) + INC_BITS'(moved_nonmin);
+  assign inc[CNT_REVISED]   = INC_BITS'(revised) + INC_BITS'(moved_revised);
 
   // --------------------------------------------------------------------------
   // Counters

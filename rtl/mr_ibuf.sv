@@ -81,6 +81,8 @@ module mr_ibuf
   mr_fab_flit_t                   flit;
   logic         [  TILE_BITS-1:0] flit_col;
   mr_ev_t                         ibuf_ev;
+  logic                           move_nonmin;
+  logic                           move_revised;
 
   // --------------------------------------------------------------------------
   // Store
@@ -177,7 +179,10 @@ module mr_ibuf
       .fast_age    (fast_age),
       .refund_valid(refund_valid),
       .refund_buf  (refund_buf),
-      .refund_flits(refund_flits)
+      .refund_flits(refund_flits),
+      .reroute_timeout(cfg.reroute_timeout),
+      .move_nonmin (move_nonmin),
+      .move_revised(move_revised)
   );
 
   // --------------------------------------------------------------------------
@@ -238,5 +243,7 @@ module mr_ibuf
   assign row.flit       = flit;
   assign row.flit_col   = flit_col;
   assign cfg.ibuf_ev    = ibuf_ev;
+  assign cfg.move_nonmin  = move_nonmin;
+  assign cfg.move_revised = move_revised;
 
 endmodule

@@ -64,7 +64,12 @@ module mr_ibuf_window
     // unused room of a packet that ended short
     input logic                  refund_valid,
     input logic [  BUF_BITS-1:0] refund_buf,
-    input logic [FLITS_BITS-1:0] refund_flits
+    input logic [FLITS_BITS-1:0] refund_flits,
+
+    // denial
+    input  logic [TIMEOUT_BITS-1:0] reroute_timeout,
+    output logic                    move_nonmin,
+    output logic                    move_revised
 );
 
   typedef logic [NUM_ENTRIES-1:0] entry_vec_t;
@@ -88,6 +93,19 @@ module mr_ibuf_window
       end
     end
     return two[0];
+  endfunction
+
+  // the packet on its alternate, as if routed there
+  function automatic mr_route_t moved(input mr_route_t route);
+    mr_route_t result;
+    result             = route;
+    result.out_port    = route.alt_port;
+    result.out_vc      = route.alt_vc;
+    result.nonminimal  = 1'b1;
+    result.inter_group = route.alt_inter_group;
+    result.revised     = route.alt_revised;
+    result.has_alt     = 1'b0;
+    return result;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -115,6 +133,12 @@ module mr_ibuf_window
   entry_vec_t                 older_q        [NUM_ENTRIES];
   entry_vec_t                 same_target_q  [NUM_ENTRIES];
   entry_vec_t                 same_buf_q     [NUM_ENTRIES];
+  entry_vec_t                 cancel_q;
+  entry_vec_t                 expire_q;
+  logic       [TIMEOUT_BITS-1:0] wait_q      [NUM_ENTRIES];
+  entry_vec_t                 cancel_ok;
+  entry_vec_t                 cancel_win;
+  logic                       cancel_any;
 
   assign entry_valid = valid_q;
 
@@ -122,6 +146,7 @@ module mr_ibuf_window
   // Route results
   // --------------------------------------------------------------------------
   entry_vec_t route_hit;
+  entry_vec_t deny_hit;
   mr_route_t  route_n      [NUM_ENTRIES];
   entry_vec_t same_target_d[NUM_ENTRIES];
   entry_vec_t same_buf_d   [NUM_ENTRIES];
@@ -129,7 +154,13 @@ module mr_ibuf_window
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       route_hit[e] = result_valid && valid_q[e] && !routed_q[e] && (slot_q[e] == result_slot);
-      route_n[e]   = route_hit[e] ? result_route : route_q[e];
+      if (route_hit[e]) begin
+        route_n[e] = result_route;
+      end else if (deny_hit[e]) begin
+        route_n[e] = moved(route_q[e]);
+      end else begin
+        route_n[e] = route_q[e];
+      end
     end
 
     for (int e = 0; e < NUM_ENTRIES; e++) begin
@@ -184,14 +215,16 @@ module mr_ibuf_window
 
     req_d = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      req_win[e] = req_ok[e] && ((req_ok & older_q[e]) == '0);
-      if (req_win[e]) begin
+      req_win[e] = req_ok[e] && ((req_ok & older_q[e]) == '0) && !cancel_any;
+      if (req_win[e] || cancel_win[e]) begin
         req_d.out_port = req_d.out_port | route_q[e].out_port;
         req_d.out_vc   = req_d.out_vc | route_q[e].out_vc;
         req_d.length   = req_d.length | length_q[e];
         req_d.tag      = req_d.tag | TAG_BITS'(e);
+        req_d.has_alt  = req_d.has_alt | route_q[e].has_alt;
       end
     end
+    req_d.cancel = cancel_any;
   end
 
   always_ff @(posedge clk) begin
@@ -199,7 +232,7 @@ module mr_ibuf_window
       req_valid <= 1'b0;
       req       <= '0;
     end else begin
-      req_valid <= req_win != '0;
+      req_valid <= (req_win != '0) || cancel_any;
       req       <= req_d;
     end
   end
@@ -217,8 +250,14 @@ module mr_ibuf_window
     grant_pool  = '0;
     grant_epoch = '0;
     grant_drop  = '0;
+    deny_hit    = '0;
     for (int c = 0; c < TILE_DIM; c++) begin
-      if (gnt_valid[c]) begin
+      if (gnt_valid[c] && gnt[c].deny) begin
+        deny_hit[gnt[c].tag0] = 1'b1;
+        if (gnt[c].two) begin
+          deny_hit[gnt[c].tag1] = 1'b1;
+        end
+      end else if (gnt_valid[c]) begin
         grant_hit[gnt[c].tag0]   = 1'b1;
         grant_pool[gnt[c].tag0]  = gnt[c].pool;
         grant_epoch[gnt[c].tag0] = gnt[c].epoch;
@@ -231,6 +270,24 @@ module mr_ibuf_window
         end
       end
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cancel choice
+  // --------------------------------------------------------------------------
+  // A request that has waited REROUTE_TIMEOUT cycles without a grant, and
+  // whose packet has an alternate, is cancelled at its tile. The cancel takes
+  // the request bus ahead of any request, oldest entry first. A cancel that
+  // crosses its grant is ignored by the tile, which no longer holds the tag.
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      cancel_ok[e] = valid_q[e] && requested_q[e] && !granted_q[e] && !cancel_q[e]
+                     && route_q[e].has_alt && expire_q[e];
+    end
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      cancel_win[e] = cancel_ok[e] && ((cancel_ok & older_q[e]) == '0);
+    end
+    cancel_any = cancel_ok != '0;
   end
 
   // --------------------------------------------------------------------------
@@ -338,7 +395,8 @@ module mr_ibuf_window
     fast_pool  = 1'b0;
     fast_epoch = 1'b0;
     for (int c = TILE_DIM - 1; c >= 0; c--) begin
-      fast_ok[c] = gnt_valid[c] && !gnt[c].drop && room_fit_q[gnt[c].tag0] && !busy[gnt[c].tag0];
+      fast_ok[c] = gnt_valid[c] && !gnt[c].drop && !gnt[c].deny && room_fit_q[gnt[c].tag0]
+                   && !busy[gnt[c].tag0];
       if (fast_ok[c]) begin
         fast_valid = fast_base;
         fast_entry = gnt[c].tag0;
@@ -422,12 +480,17 @@ module mr_ibuf_window
             routed_q[e] <= 1'b1;
             route_q[e]  <= result_route;
             settle_q[e] <= 2'd1;
+          end else if (deny_hit[e]) begin
+            route_q[e]  <= moved(route_q[e]);
+            settle_q[e] <= 2'd1;
           end else if (settle_q[e] != '0) begin
             settle_q[e] <= settle_q[e] - 1'b1;
           end
 
           if (req_win[e]) begin
             requested_q[e] <= 1'b1;
+          end else if (deny_hit[e]) begin
+            requested_q[e] <= 1'b0;
           end
 
           if (grant_take[e]) begin
@@ -448,6 +511,71 @@ module mr_ibuf_window
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Request wait and moves
+  // --------------------------------------------------------------------------
+  // expire_q is set once the request has been on the bus REROUTE_TIMEOUT - 1
+  // cycles, so its cancel goes out REROUTE_TIMEOUT cycles after it.
+  localparam int OWED_BITS = TAG_BITS + 1;
+
+  logic [   OWED_BITS-1:0] nonmin_owed_q;
+  logic [   OWED_BITS-1:0] revised_owed_q;
+  logic [   OWED_BITS-1:0] nonmin_new;
+  logic [   OWED_BITS-1:0] revised_new;
+  logic [TIMEOUT_BITS:0] wait_ahead [NUM_ENTRIES];
+
+  always_comb begin
+    nonmin_new  = '0;
+    revised_new = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      wait_ahead[e] = (TIMEOUT_BITS + 1)'(wait_q[e]) + (TIMEOUT_BITS + 1)'(2);
+      nonmin_new = nonmin_new + OWED_BITS'(deny_hit[e]);
+      revised_new = revised_new + OWED_BITS'(deny_hit[e] && route_q[e].alt_revised
+                                             && !route_q[e].revised);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancel_q       <= '0;
+      expire_q       <= '0;
+      nonmin_owed_q  <= '0;
+      revised_owed_q <= '0;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        wait_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (req_win[e]) begin
+          wait_q[e]   <= '0;
+          expire_q[e] <= reroute_timeout == TIMEOUT_BITS'(1);
+        end else begin
+          if (wait_q[e] != '1) begin
+            wait_q[e] <= wait_q[e] + 1'b1;
+          end
+          expire_q[e] <= (reroute_timeout != '0)
+              && (wait_ahead[e] >= (TIMEOUT_BITS + 1)'(reroute_timeout));
+        end
+
+        if (enter_valid && (enter_entry == TAG_BITS'(e))) begin
+          cancel_q[e] <= 1'b0;
+        end else if (grant_hit[e] || deny_hit[e]) begin
+          cancel_q[e] <= 1'b0;
+        end else if (cancel_win[e]) begin
+          cancel_q[e] <= 1'b1;
+        end
+      end
+
+      // One strobe per cycle, so moves that arrive together are counted in
+      // the following cycles.
+      nonmin_owed_q  <= nonmin_owed_q + nonmin_new - OWED_BITS'(nonmin_owed_q != '0);
+      revised_owed_q <= revised_owed_q + revised_new - OWED_BITS'(revised_owed_q != '0);
+    end
+  end
+
+  assign move_nonmin  = nonmin_owed_q != '0;
+  assign move_revised = revised_owed_q != '0;
 
   // room counters
   always_ff @(posedge clk) begin

@@ -76,6 +76,10 @@ package mr_pkg;
   localparam int LFSR_BITS = 16;
   localparam int TIMEOUT_BITS = 16;
 
+  // A lane seen by the allocator in cycle L can produce a column grant in
+  // cycle L + LANE_GNT_CYCLES at the latest.
+  localparam int LANE_GNT_CYCLES = 2;
+
   // Each metric term is shifted right by its weight before the sum.
   typedef struct packed {
     logic [SHIFT_BITS-1:0] remote;
@@ -160,6 +164,7 @@ package mr_pkg;
     logic [PORT_BITS-1:0]  alt_port;
     logic [VC_BITS-1:0]    alt_vc;
     logic [GROUP_BITS-1:0] alt_inter_group;
+    logic                  alt_revised;
     logic [VC_BITS-1:0]    in_vc;
   } mr_route_t;
 
@@ -172,6 +177,7 @@ package mr_pkg;
     logic [LEN_BITS-1:0]  length;
     logic [TAG_BITS-1:0]  tag;
     logic                 has_alt;
+    logic                 cancel;
   } mr_req_t;
 
   // --------------------------------------------------------------------------

@@ -27,6 +27,11 @@ module mr_tile_slots
   logic    [         1:0]               slot_has_alt[TILE_DIM] [TILE_DIM][NUM_VCS];
   logic    [AGE_BITS-1:0]               slot_age    [TILE_DIM] [TILE_DIM][NUM_VCS];
   mr_gnt_t                              slot_head   [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                 slot_masked [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                 slot_deny   [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic    [         1:0]               slot_cancelled[TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                 slot_settled[TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                 slot_cancel [TILE_DIM] [TILE_DIM][NUM_VCS];
 
   logic                                 slot_push   [TILE_DIM] [TILE_DIM][NUM_VCS];
   logic                                 slot_mark   [TILE_DIM] [TILE_DIM][NUM_VCS];
@@ -44,9 +49,11 @@ module mr_tile_slots
 
   for (genvar i = 0; i < TILE_DIM; i++) begin : g_in
     logic                 req_here;
+    logic                 cancel_here;
     logic [TILE_BITS-1:0] req_out;
 
-    assign req_here = req_valid[i] && (port_col(req[i].out_port) == col_id);
+    assign req_here = req_valid[i] && (port_col(req[i].out_port) == col_id) && !req[i].cancel;
+    assign cancel_here = req_valid[i] && (port_col(req[i].out_port) == col_id) && req[i].cancel;
     assign req_out  = port_row(req[i].out_port);
 
     for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_out
@@ -55,6 +62,8 @@ module mr_tile_slots
             (req[i].out_vc == VC_BITS'(v));
         assign slot_mark[i][lo][v] = cgnt_to[i][lo] && (cgnt[lo].vc == VC_BITS'(v)) &&
             !slot_direct[i][lo][v];
+        assign slot_cancel[i][lo][v] = cancel_here && (req_out == TILE_BITS'(lo)) &&
+            (req[i].out_vc == VC_BITS'(v));
 
         mr_tile_slot u_slot (
             .clk         (clk),
@@ -71,12 +80,18 @@ module mr_tile_slots
             .cgnt_epoch  (cgnt[lo].epoch),
             .cgnt_drop   (cgnt[lo].drop),
             .cgnt_deny   (cgnt[lo].deny),
+            .cancel      (slot_cancel[i][lo][v]),
+            .cancel_tag  (req[i].tag),
             .count       (slot_count[i][lo][v]),
             .granted     (slot_granted[i][lo][v]),
             .length      (slot_length[i][lo][v]),
             .tag         (slot_tag[i][lo][v]),
             .has_alt     (slot_has_alt[i][lo][v]),
             .age         (slot_age[i][lo][v]),
+            .masked      (slot_masked[i][lo][v]),
+            .deny_go     (slot_deny[i][lo][v]),
+            .cancelled   (slot_cancelled[i][lo][v]),
+            .settled     (slot_settled[i][lo][v]),
             .head_gnt    (slot_head[i][lo][v])
         );
       end
@@ -100,7 +115,8 @@ module mr_tile_slots
       mr_lane_t                              lane_d;
 
       for (genvar i = 0; i < TILE_DIM; i++) begin : g_in
-        assign lane_req[i] = slot_count[i][lo][v] != slot_granted[i][lo][v];
+        assign lane_req[i] = (slot_count[i][lo][v] != slot_granted[i][lo][v]) &&
+            !slot_masked[i][lo][v];
         assign lane_age[i] = slot_age[i][lo][v];
       end
 

@@ -383,17 +383,14 @@ module mr_ibuf_chk
   logic [1:0] pending_count;
   logic       grant_tags_ok;
   logic       grant_tags_unique;
-  logic       deny_clear;
 
   always_comb begin
     logic [NUM_ENTRIES-1:0] seen;
     seen              = '0;
     grant_tags_ok     = 1'b1;
     grant_tags_unique = 1'b1;
-    deny_clear        = 1'b1;
     for (int c = 0; c < TILE_DIM; c++) begin
       if (gnt_valid[c]) begin
-        deny_clear = deny_clear && !gnt[c].deny;
         if (seen[gnt[c].tag0]) grant_tags_unique = 1'b0;
         seen[gnt[c].tag0] = 1'b1;
         if (!(entry_valid[gnt[c].tag0] && entry_requested[gnt[c].tag0]
@@ -431,10 +428,6 @@ module mr_ibuf_chk
   a_grant_tag_once :
   assert property (@(posedge clk) disable iff (!rst_n) grant_tags_unique)
   else $error("%m: one tag granted twice in a cycle");
-
-  a_no_deny :
-  assert property (@(posedge clk) disable iff (!rst_n) deny_clear)
-  else $error("%m: deny set on a grant");
 
   a_request_slot_room :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> pending_count < 2'd2)

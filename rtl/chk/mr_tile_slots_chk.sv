@@ -18,7 +18,8 @@ module mr_tile_slots_chk
     input logic     [          1:0] slot_granted[TILE_DIM][TILE_DIM][NUM_VCS],
     input logic     [ AGE_BITS-1:0] slot_age    [TILE_DIM][TILE_DIM][NUM_VCS],
     input logic                     slot_forward[TILE_DIM][TILE_DIM][NUM_VCS],
-    input logic                     slot_direct [TILE_DIM][TILE_DIM][NUM_VCS]
+    input logic                     slot_direct [TILE_DIM][TILE_DIM][NUM_VCS],
+    input logic                     slot_deny   [TILE_DIM][TILE_DIM][NUM_VCS]
 );
 
   // Previous values are kept in explicit flops. Verilator 5.052 shares the
@@ -32,7 +33,7 @@ module mr_tile_slots_chk
     logic [TILE_BITS-1:0] out;
     logic [          1:0] count;
 
-    assign here  = req_valid[i] && (port_col(req[i].out_port) == col_id);
+    assign here  = req_valid[i] && (port_col(req[i].out_port) == col_id) && !req[i].cancel;
     assign out   = port_row(req[i].out_port);
     assign count = slot_count[i][out][req[i].out_vc];
 
@@ -93,6 +94,7 @@ module mr_tile_slots_chk
       for (int lo = 0; lo < TILE_DIM; lo++) begin
         arrived = arrived + 8'(cgnt_valid[lo] && (cgnt[lo].in_local == TILE_BITS'(i)));
         for (int v = 0; v < NUM_VCS; v++) begin
+          arrived = arrived + 8'(slot_deny[i][lo][v]);
           taken[lo*NUM_VCS+v] = slot_forward[i][lo][v] || slot_direct[i][lo][v];
         end
       end
@@ -131,9 +133,10 @@ module mr_tile_slots_chk
             req[i].out_port
         ) == col_id) && (port_row(
             req[i].out_port
-        ) == TILE_BITS'(lo)) && (req[i].out_vc == VC_BITS'(v));
+        ) == TILE_BITS'(lo)) && (req[i].out_vc == VC_BITS'(v)) && !req[i].cancel;
         assign take = (cgnt_valid[lo] && (cgnt[lo].in_local == TILE_BITS'(i)) &&
-            (cgnt[lo].vc == VC_BITS'(v))) ? (cgnt[lo].two ? 2'd2 : 2'd1) : 2'd0;
+            (cgnt[lo].vc == VC_BITS'(v))) ? (cgnt[lo].two ? 2'd2 : 2'd1) :
+            2'(slot_deny[i][lo][v]);
 
         always_ff @(posedge clk) begin
           if (!rst_n) begin
@@ -170,5 +173,6 @@ bind mr_tile_slots mr_tile_slots_chk u_mr_tile_slots_chk (
     .slot_granted(slot_granted),
     .slot_age    (slot_age),
     .slot_forward(slot_forward),
-    .slot_direct (slot_direct)
+    .slot_direct (slot_direct),
+    .slot_deny   (slot_deny)
 );

@@ -53,6 +53,8 @@ interface mr_cfg_if;
   logic                                tx_pkt_out;
   logic                                rt_nonmin;
   logic                                rt_revised;
+  logic                                move_nonmin;
+  logic                                move_revised;
 
   modport csr(
       output my_group,
@@ -91,7 +93,9 @@ interface mr_cfg_if;
       input tx_flit_out,
       input tx_pkt_out,
       input rt_nonmin,
-      input rt_revised
+      input rt_revised,
+      input move_nonmin,
+      input move_revised
   );
 
   modport rx(
@@ -128,7 +132,12 @@ interface mr_cfg_if;
 
   modport vcsel(output rt_nonmin, output rt_revised);
 
-  modport ibuf(output ibuf_ev);
+  modport ibuf(
+      input reroute_timeout,
+      output ibuf_ev,
+      output move_nonmin,
+      output move_revised
+  );
 
   modport fabric(input reroute_timeout);
 

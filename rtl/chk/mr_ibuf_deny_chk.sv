@@ -1,0 +1,146 @@
+// ============================================================================
+// mr_ibuf_deny_chk.sv : cancel, denial and move checks of the window
+// ============================================================================
+
+module mr_ibuf_deny_chk
+  import mr_pkg::*;
+#(
+    localparam int NUM_ENTRIES = NUM_VCS * WINDOW_K
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // intake
+    input logic                 wr_valid,
+    input logic                 wr_head,
+    input logic [HEAD_BITS-1:0] wr_head_bits,
+    input logic [SLOT_BITS-1:0] alloc_slot,
+
+    // window
+    input logic      [NUM_ENTRIES-1:0] entry_valid,
+    input logic      [NUM_ENTRIES-1:0] entry_requested,
+    input logic      [NUM_ENTRIES-1:0] entry_granted,
+    input logic      [NUM_ENTRIES-1:0] entry_cancel,
+    input logic      [  SLOT_BITS-1:0] entry_slot     [NUM_ENTRIES],
+    input mr_route_t                   entry_route    [NUM_ENTRIES],
+    input logic      [NUM_ENTRIES-1:0] grant_hit,
+    input logic      [NUM_ENTRIES-1:0] deny_hit,
+    input logic      [NUM_ENTRIES-1:0] leave,
+
+    // request bus
+    input logic                    req_valid,
+    input logic                    req_cancel,
+    input logic                    req_has_alt,
+    input logic [    TAG_BITS-1:0] req_tag,
+    input logic [TIMEOUT_BITS-1:0] reroute_timeout
+);
+
+  // --------------------------------------------------------------------------
+  // Ordered bit of every stored head
+  // --------------------------------------------------------------------------
+  logic     [IBUF_FLITS-1:0] ordered_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  mr_head_t                  head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign head = mr_head_t'(wr_head_bits);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ordered_q <= '0;
+    end else if (wr_valid && wr_head) begin
+      ordered_q[alloc_slot] <= head.ordered;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Request ages on the bus and requests owed after a denial
+  // --------------------------------------------------------------------------
+  // The timeout that decided a cancel is the one of two cycles before it.
+  logic [TIMEOUT_BITS-1:0] timeout_q [2];
+  logic [            31:0] on_bus_q  [NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0]  redo_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_q[0] <= '0;
+      timeout_q[1] <= '0;
+      redo_q       <= '0;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        on_bus_q[e] <= '0;
+      end
+    end else begin
+      timeout_q[0] <= reroute_timeout;
+      timeout_q[1] <= timeout_q[0];
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (req_valid && !req_cancel && (req_tag == TAG_BITS'(e))) begin
+          on_bus_q[e] <= 32'd1;
+          redo_q[e]   <= 1'b0;
+        end else if (on_bus_q[e] != '1) begin
+          on_bus_q[e] <= on_bus_q[e] + 32'd1;
+        end
+        if (deny_hit[e]) begin
+          redo_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Denials
+  // --------------------------------------------------------------------------
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
+    a_deny_cancelled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        deny_hit[e] |-> entry_valid[e] && entry_requested[e] && !entry_granted[e] && entry_cancel[e])
+    else $error("%m: denial of entry %0d without its cancel", e);
+
+    a_deny_and_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) !(deny_hit[e] && grant_hit[e]))
+    else $error("%m: entry %0d granted and denied", e);
+
+    a_deny_has_alt :
+    assert property (@(posedge clk) disable iff (!rst_n) deny_hit[e] |-> entry_route[e].has_alt)
+    else $error("%m: denial of entry %0d, which has no alternate", e);
+
+    a_deny_ordered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        deny_hit[e] |-> !ordered_q[entry_slot[e]])
+    else $error("%m: denial of ordered packet in entry %0d", e);
+
+    a_denied_requested_again :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        redo_q[e] |-> !grant_hit[e] && !leave[e] && !deny_hit[e])
+    else $error("%m: denied entry %0d granted or gone before it requested again", e);
+  end
+
+  a_cancel_after_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req_cancel |->
+      (timeout_q[1] != '0) && (on_bus_q[req_tag] >= 32'(timeout_q[1])) && req_has_alt)
+  else $error("%m: cancel of tag %0d after %0d cycles", req_tag, on_bus_q[req_tag]);
+
+endmodule
+
+bind mr_ibuf mr_ibuf_deny_chk u_deny_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .wr_valid       (wr.wr_valid),
+    .wr_head        (wr.wr_head),
+    .wr_head_bits   (wr.wr_data[HEAD_BITS-1:0]),
+    .alloc_slot     (u_store.alloc_slot),
+    .entry_valid    (entry_valid),
+    .entry_requested(u_window.requested_q),
+    .entry_granted  (u_window.granted_q),
+    .entry_cancel   (u_window.cancel_q),
+    .entry_slot     (u_window.slot_q),
+    .entry_route    (u_window.route_q),
+    .grant_hit      (u_window.grant_hit),
+    .deny_hit       (u_window.deny_hit),
+    .leave          (u_window.leave),
+    .req_valid      (req_valid),
+    .req_cancel     (req.cancel),
+    .req_has_alt    (req.has_alt),
+    .req_tag        (req.tag),
+    .reroute_timeout(cfg.reroute_timeout)
+);
