@@ -103,7 +103,15 @@ module tb_tile;
     int tag;
     int length;
     bit has_alt;
+    bit cancelled;
+    int cancel_cyc;
+    bit hidden;
   } req_entry_t;
+
+  typedef struct {
+    int       cyc;
+    mr_cgnt_t cgnt;
+  } pick_t;
 
   typedef struct {
     mr_fab_flit_t flit;
@@ -128,6 +136,16 @@ module tb_tile;
   int           rr_last_cyc       [ TILE_DIM] [    NUM_VCS];
   int           rr_prev_in        [ TILE_DIM] [    NUM_VCS];
 
+  // Cancels: hold cycles left per slot, denials owed from the next cycle,
+  // column grants picked and not yet applied
+  int           hold_left         [NUM_SLOTS];
+  int           deny_new          [ TILE_DIM];
+  bit           cancel_sent       [ TILE_DIM] [   NUM_TAGS];
+  bit           tag_alt           [ TILE_DIM] [   NUM_TAGS];
+  int           granted_cyc       [ TILE_DIM] [   NUM_TAGS];
+  pick_t        pick_q            [ TILE_DIM] [          $];
+  int           last_apply        [ TILE_DIM] [    NUM_VCS];
+
   // Lane view of the previous state
   bit           view_has          [NUM_SLOTS];
   int           view_age          [NUM_SLOTS];
@@ -135,6 +153,7 @@ module tb_tile;
   bit           view_alt          [NUM_SLOTS];
   bit           view_two          [NUM_SLOTS];
   int           view_len1         [NUM_SLOTS];
+  bit           mask_s            [NUM_SLOTS];
 
   // Row buffers, inputs and column side
   buf_entry_t   buf_q             [ NUM_BUFS] [          $];
@@ -174,6 +193,8 @@ module tb_tile;
   int           age_mode;
   int           hot_pct;
   int           hot_lo;
+  int           cancel_pct;
+  int           grant_delay;
 
   // Coverage
   int           cov_lane_valid;
@@ -184,6 +205,13 @@ module tb_tile;
   int           cov_collide;
   int           cov_fast;
   int           cov_deny;
+  int           cov_cancel_race   [        4];
+  int           cov_cancel_same;
+  int           cov_cancel_late;
+  int           cov_deny_first;
+  int           cov_deny_second;
+  int           cov_deny_hidden;
+  int           cov_cancel_joined;
   int           cov_other_req;
   int           cov_other_flit;
   int           cov_lone_arrival;
@@ -350,10 +378,12 @@ module tb_tile;
         end
         void'(due_q[slot].pop_front());
         owed[i]--;
-        tag_busy[i][want.tag0] = 1'b0;
+        tag_busy[i][want.tag0]    = 1'b0;
+        cancel_sent[i][want.tag0] = 1'b0;
         in_view[slot]--;
         if (want.two) begin
-          tag_busy[i][want.tag1] = 1'b0;
+          tag_busy[i][want.tag1]    = 1'b0;
+          cancel_sent[i][want.tag1] = 1'b0;
           in_view[slot]--;
         end
       end
@@ -462,9 +492,18 @@ module tb_tile;
     return -1;
   endfunction
 
+  function automatic bit slot_masked(int s);
+    if (hold_left[s] > 0) return 1'b1;
+    foreach (slot_q[s][k]) begin
+      if (slot_q[s][k].cancelled) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic save_lane_view();
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      view_has[s] = slot_q[s].size() > 0;
+      mask_s[s]   = slot_masked(s);
+      view_has[s] = slot_q[s].size() > 0 && !mask_s[s];
       if (view_has[s]) begin
         view_age[s]  = sat_age(cyc - slot_first[s]);
         view_len0[s] = slot_q[s][0].length;
@@ -478,9 +517,11 @@ module tb_tile;
   // --------------------------------------------------------------------------
   // Column allocator
   // --------------------------------------------------------------------------
-  // Grants a valid lane outside its blackout, the cycle of a grant and the
-  // next. Among saturated equal ages every waiting input must be served
-  // within TILE_DIM - 1 grants of its lane to others.
+  // Picks a valid lane outside its blackout and applies the grant
+  // grant_delay cycles later, as the allocator may. A lane is picked again
+  // only once it reflects the last grant applied to it. Among saturated equal
+  // ages every waiting input must be served within TILE_DIM - 1 grants of its
+  // lane to others.
   task automatic choose_grants();
     int to_input[TILE_DIM];
     for (int i = 0; i < TILE_DIM; i++) to_input[i] = 0;
@@ -488,31 +529,38 @@ module tb_tile;
       int cands[$];
       d_cgnt_valid[lo] = 1'b0;
       d_cgnt[lo]       = mr_cgnt_t'(CGNT_BITS'($urandom));
-      if (hold_grants || !chance(grant_pct)) continue;
-      for (int v = 0; v < NUM_VCS; v++) begin
-        if (o_lane[lo][v].valid && (cyc - last_cgnt[lo][v] >= 2)) cands.push_back(v);
+
+      // New pick from this cycle's lanes
+      if (!hold_grants && chance(grant_pct) &&
+          (pick_q[lo].size() == 0 || pick_q[lo][$].cyc < cyc + grant_delay)) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          bit in_flight;
+          in_flight = 1'b0;
+          foreach (pick_q[lo][k]) begin
+            if (int'(pick_q[lo][k].cgnt.vc) == v) in_flight = 1'b1;
+          end
+          if (o_lane[lo][v].valid && !in_flight && (cyc - last_apply[lo][v] >= 2)) begin
+            cands.push_back(v);
+          end
+        end
       end
-      if (cands.size() == 0) continue;
-      begin
+      if (cands.size() > 0) begin
         int       v;
         mr_lane_t lane;
         mr_cgnt_t cgnt;
-        v                  = cands[$urandom_range(cands.size()-1, 0)];
-        lane               = o_lane[lo][v];
-        cgnt.vc            = VC_BITS'(v);
-        cgnt.in_local      = lane.in_local;
-        cgnt.two           = lane.two_avail && !lane.contended && chance(two_pct);
-        cgnt.pool          = 1'($urandom);
-        cgnt.epoch         = 1'($urandom);
-        cgnt.drop          = chance(10);
-        cgnt.deny          = chance(2);
-        d_cgnt_valid[lo]   = 1'b1;
-        d_cgnt[lo]         = cgnt;
-        last_cgnt[lo][v]   = cyc;
-        rr_prev_in[lo][v]  = rr_last_in[lo][v];
-        rr_last_in[lo][v]  = int'(lane.in_local);
-        rr_last_cyc[lo][v] = cyc;
-        to_input[lane.in_local]++;
+        pick_t    pick;
+        v             = cands[$urandom_range(cands.size()-1, 0)];
+        lane          = o_lane[lo][v];
+        cgnt.vc       = VC_BITS'(v);
+        cgnt.in_local = lane.in_local;
+        cgnt.two      = lane.two_avail && !lane.contended && chance(two_pct);
+        cgnt.pool     = 1'($urandom);
+        cgnt.epoch    = 1'($urandom);
+        cgnt.drop     = chance(10);
+        cgnt.deny     = chance(2);
+        pick.cyc      = cyc + grant_delay;
+        pick.cgnt     = cgnt;
+        pick_q[lo].push_back(pick);
         if (int'(lane.age) == AGE_TOP) cov_lane_sat_gnt++;
         for (int i = 0; i < TILE_DIM; i++) begin
           int s;
@@ -534,14 +582,36 @@ module tb_tile;
           end
         end
       end
+
+      // Grant due in this cycle
+      if (pick_q[lo].size() > 0 && pick_q[lo][0].cyc == cyc) begin
+        mr_cgnt_t cgnt;
+        int       v;
+        cgnt               = pick_q[lo].pop_front().cgnt;
+        v                  = int'(cgnt.vc);
+        d_cgnt_valid[lo]   = 1'b1;
+        d_cgnt[lo]         = cgnt;
+        last_cgnt[lo][v]   = cyc;
+        last_apply[lo][v]  = cyc;
+        rr_prev_in[lo][v]  = rr_last_in[lo][v];
+        rr_last_in[lo][v]  = int'(cgnt.in_local);
+        rr_last_cyc[lo][v] = cyc;
+        to_input[cgnt.in_local]++;
+      end
     end
     for (int i = 0; i < TILE_DIM; i++) begin
       if (to_input[i] > 1) cov_collide++;
-      if (to_input[i] > 0 && owed[i] == 0) cov_fast++;
+      if (to_input[i] > 0 && owed[i] == 0 && deny_new[i] == 0) cov_fast++;
     end
   endtask
 
   task automatic apply_grants();
+    bit granted_now[NUM_SLOTS];
+    for (int s = 0; s < NUM_SLOTS; s++) granted_now[s] = 1'b0;
+    for (int i = 0; i < TILE_DIM; i++) begin
+      owed[i] += deny_new[i];
+      deny_new[i] = 0;
+    end
     for (int lo = 0; lo < TILE_DIM; lo++) begin
       int       s;
       int       n;
@@ -567,12 +637,47 @@ module tb_tile;
       due.epoch = cgnt.epoch;
       due.drop  = cgnt.drop;
       due.deny  = cgnt.deny;
-      for (int k = 0; k < n; k++) void'(slot_q[s].pop_front());
+      granted_now[s] = 1'b1;
+      for (int k = 0; k < n; k++) begin
+        req_entry_t entry;
+        entry = slot_q[s].pop_front();
+        granted_cyc[cgnt.in_local][entry.tag] = cyc;
+        if (entry.cancelled) cov_cancel_race[cyc-entry.cancel_cyc]++;
+      end
       if (slot_q[s].size() > 0) slot_first[s] = cyc + 1;
       due_q[s].push_back(due);
       owed[cgnt.in_local]++;
       if (cgnt.two) cov_two++;
       if (cgnt.deny) cov_deny++;
+    end
+
+    // Denials: the first cancelled entry of a slot whose hold has run out,
+    // returned from the cycle after next
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      int k;
+      k = -1;
+      foreach (slot_q[s][j]) begin
+        if (k < 0 && slot_q[s][j].cancelled) k = j;
+      end
+      if (hold_left[s] == 0 && k >= 0 && !granted_now[s]) begin
+        mr_gnt_t due;
+        int      i;
+        i        = s / (TILE_DIM * NUM_VCS);
+        due      = '0;
+        due.tag0 = TAG_BITS'(slot_q[s][k].tag);
+        due.deny = 1'b1;
+        due_q[s].push_back(due);
+        deny_new[i]++;
+        if (slot_q[s][k].hidden) cov_deny_hidden++;
+        if (k == 0) begin
+          cov_deny_first++;
+          if (slot_q[s].size() > 1) slot_first[s] = cyc + 1;
+        end else begin
+          cov_deny_second++;
+        end
+        slot_q[s].delete(k);
+      end
+      if (hold_left[s] > 0) hold_left[s]--;
     end
   endtask
 
@@ -588,6 +693,56 @@ module tb_tile;
       int free_tags[$];
       d_req_valid[i] = 1'b0;
       d_req[i]       = mr_req_t'(REQ_BITS'($urandom));
+      if (gen_on && chance(cancel_pct)) begin
+        int busy[$];
+        int late[$];
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          if (tag_busy[i][t] && tag_alt[i][t] && !cancel_sent[i][t]) begin
+            bit in_slot;
+            int ts;
+            busy.push_back(t);
+            in_slot = 1'b0;
+            ts      = tag_slot[i][t];
+            foreach (slot_q[ts][j]) begin
+              if (slot_q[ts][j].tag == t) in_slot = 1'b1;
+            end
+            if (!in_slot && granted_cyc[i][t] < cyc) late.push_back(t);
+          end
+        end
+        // Aim some cancels at requests that are granted and wait for return.
+        if (late.size() > 0 && chance(80)) busy = late;
+        if (busy.size() > 0) begin
+          int t;
+          int k;
+          t                 = busy[$urandom_range(busy.size()-1, 0)];
+          s                 = tag_slot[i][t];
+          lo                = (s / NUM_VCS) % TILE_DIM;
+          v                 = s % NUM_VCS;
+          d_req_valid[i]    = 1'b1;
+          d_req[i].out_port = PORT_BITS'(lo * TILE_DIM + COL);
+          d_req[i].out_vc   = VC_BITS'(v);
+          d_req[i].tag      = TAG_BITS'(t);
+          d_req[i].has_alt  = 1'b1;
+          d_req[i].cancel   = 1'b1;
+          cancel_sent[i][t] = 1'b1;
+          k                 = -1;
+          foreach (slot_q[s][j]) begin
+            if (slot_q[s][j].tag == t) k = j;
+          end
+          if (k < 0) begin
+            if (granted_cyc[i][t] == cyc) cov_cancel_same++;
+            else cov_cancel_late++;
+          end else begin
+            slot_q[s][k].cancelled  = 1'b1;
+            slot_q[s][k].cancel_cyc = cyc;
+            slot_q[s][k].hidden = k > 0 || !o_lane[lo][v].valid ||
+                int'(o_lane[lo][v].in_local) != i;
+            if (mask_s[s]) cov_cancel_joined++;
+            else hold_left[s] = LANE_GNT_CYCLES + 1;
+          end
+          continue;
+        end
+      end
       if (!gen_on || !chance(req_pct)) continue;
       lo = pick_out();
       v  = pick_vc();
@@ -609,7 +764,11 @@ module tb_tile;
         entry.tag         = free_tags[$urandom_range(free_tags.size()-1, 0)];
         entry.length      = pick_len();
         entry.has_alt     = 1'($urandom);
+        entry.cancelled   = 1'b0;
+        entry.cancel_cyc  = 0;
+        entry.hidden      = 1'b0;
         d_req_valid[i]    = 1'b1;
+        d_req[i].cancel   = 1'b0;
         d_req[i].out_port = PORT_BITS'(lo * TILE_DIM + COL);
         d_req[i].out_vc   = VC_BITS'(v);
         d_req[i].length   = LEN_BITS'(entry.length);
@@ -620,6 +779,7 @@ module tb_tile;
         in_view[s]++;
         tag_busy[i][entry.tag] = 1'b1;
         tag_slot[i][entry.tag] = s;
+        tag_alt[i][entry.tag]  = entry.has_alt;
       end
     end
   endtask
@@ -989,7 +1149,8 @@ module tb_tile;
       if (buf_q[b].size() > 0) return 1'b0;
     end
     for (int k = 0; k < TILE_DIM; k++) begin
-      if (owed[k] > 0 || tx_q[k].size() > 0 || chan_open[k]) return 1'b0;
+      if (owed[k] > 0 || deny_new[k] > 0 || pick_q[k].size() > 0) return 1'b0;
+      if (tx_q[k].size() > 0 || chan_open[k]) return 1'b0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (col_fill[k][c] > 0) return 1'b0;
       end
@@ -1035,15 +1196,24 @@ module tb_tile;
       slot_first[s] = 0;
       in_view[s]    = 0;
       view_has[s]   = 1'b0;
+      hold_left[s]  = 0;
+      mask_s[s]     = 1'b0;
     end
     for (int k = 0; k < TILE_DIM; k++) begin
       owed[k]      = 0;
       chan_open[k] = 1'b0;
       was_free[k]  = 1'b1;
       had_head[k]  = 1'b0;
-      for (int t = 0; t < NUM_TAGS; t++) tag_busy[k][t] = 1'b0;
+      deny_new[k]  = 0;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        tag_busy[k][t]    = 1'b0;
+        cancel_sent[k][t] = 1'b0;
+        tag_alt[k][t]     = 1'b0;
+        granted_cyc[k][t] = -10;
+      end
       for (int v = 0; v < NUM_VCS; v++) begin
         last_cgnt[k][v]   = -10;
+        last_apply[k][v]  = -10;
         rr_last_in[k][v]  = TILE_DIM - 1;
         rr_prev_in[k][v]  = TILE_DIM - 1;
         rr_last_cyc[k][v] = -10;
@@ -1071,8 +1241,10 @@ module tb_tile;
       d_cgnt[k]       = '0;
       d_croom[k]      = '0;
     end
-    other_pct = 8;
-    two_pct   = 50;
+    other_pct   = 8;
+    two_pct     = 50;
+    cancel_pct  = 0;
+    grant_delay = 0;
     set_knobs(0, 0, 0, 0, 0, 0, 0, 0, 0);
     gen_on = 1'b0;
 
@@ -1099,6 +1271,19 @@ module tb_tile;
     run_phase("burst", 3000);
     set_knobs(10, 50, 100, 0, 100, 0, 2, 3, 100);
     run_phase("tie", 2000);
+
+    // Cancels around grants applied up to LANE_GNT_CYCLES after the lane
+    for (int delay = 0; delay <= LANE_GNT_CYCLES; delay++) begin
+      set_knobs(35, 30, 30, 10, 70, 10, 0, 0, 40);
+      grant_delay = delay;
+      cancel_pct  = 12;
+      run_phase("cancel", 4000);
+    end
+    set_knobs(40, 15, 20, 10, 70, 10, 0, 0, 90);
+    grant_delay = LANE_GNT_CYCLES;
+    cancel_pct  = 6;
+    run_phase("c-hot", 4000);
+    cancel_pct = 0;
     set_knobs(0, 100, 0, 0, 100, 0, 0, 0, 0);
     gen_on = 1'b0;
     $display("phase drain    from cycle %0d", cyc);
@@ -1134,6 +1319,15 @@ module tb_tile;
     require("colliding grants", cov_collide, 20);
     require("one-cycle grant returns", cov_fast, 50);
     require("deny grants", cov_deny, 1);
+    require("cancels before grant +1", cov_cancel_race[1], 10);
+    require("cancels before grant +2", cov_cancel_race[2], 10);
+    require("cancels before grant +3", cov_cancel_race[3], 10);
+    require("cancels with their grant", cov_cancel_same, 5);
+    require("cancels after their grant", cov_cancel_late, 20);
+    require("denials of first entries", cov_deny_first, 50);
+    require("denials of second entries", cov_deny_second, 20);
+    require("denials not on the lane", cov_deny_hidden, 50);
+    require("cancels joining a hold", cov_cancel_joined, 10);
     require("requests for other tiles", cov_other_req, 10);
     require("packets for other tiles", cov_other_flit, 10);
     require("lone heads started", cov_lone_arrival, 50);
