@@ -61,6 +61,15 @@ module tb_ibuf;
   bit p_revised          [   MAX_PKTS];
   bit p_pool             [   MAX_PKTS];
   bit p_err              [   MAX_PKTS];
+  bit p_has_alt          [   MAX_PKTS];
+  bit p_ordered          [   MAX_PKTS];
+  int p_alt_port         [   MAX_PKTS];
+  int p_alt_ovc          [   MAX_PKTS];
+  int p_alt_igroup       [   MAX_PKTS];
+  bit p_alt_rev          [   MAX_PKTS];
+  bit p_moved            [   MAX_PKTS];
+  int p_cancel_cyc       [   MAX_PKTS];
+  int p_move_cyc         [   MAX_PKTS];
 
   bit p_requested        [   MAX_PKTS];
   bit p_granted          [   MAX_PKTS];
@@ -120,6 +129,26 @@ module tb_ibuf;
   int rb_count           [   NUM_BUFS];
   bit drain_en;
   int drain_pct;
+
+  // denial: cancels seen, denials owed per tile column, moves expected
+  int tag_id             [   NUM_TAGS];
+  int deny_q             [   TILE_DIM] [      $];
+  int deny_at            [   TILE_DIM] [      $];
+  int alt_pct;
+  int deny_pct;
+  int timeout;
+  int n_moves;
+  int n_moves_rev;
+  int n_strobe;
+  int n_strobe_rev;
+  int cov_cancel_exact;
+  int cov_cancel_kept;
+  int cov_cancel_crossed;
+  int cov_cancel_behind;
+  int cov_deny;
+  int cov_deny_same;
+  int cov_rerequest;
+  int cov_moved_sent;
 
   // scoreboard
   int key_q              [   NUM_KEYS] [      $];
@@ -191,6 +220,7 @@ module tb_ibuf;
     if (k == 0) begin
       head                = mr_head_t'(data[HEAD_BITS-1:0]);
       head.length         = LEN_BITS'(p_len[id]);
+      head.ordered        = p_ordered[id];
       data[HEAD_BITS-1:0] = head;
     end
     return data;
@@ -249,6 +279,15 @@ module tb_ibuf;
     p_revised[id]     = chance(50);
     p_pool[id]        = chance(50);
     p_err[id]         = (kind == KIND_NORMAL) && chance(5);
+    p_has_alt[id]     = chance(alt_pct);
+    p_ordered[id]     = !p_has_alt[id] && chance(30);
+    p_alt_port[id]    = urand(0, NUM_PORTS - 1);
+    p_alt_ovc[id]     = urand(0, NUM_VCS - 1);
+    p_alt_igroup[id]  = urand(0, GROUP_ENTRIES - 1);
+    p_alt_rev[id]     = chance(50);
+    p_moved[id]       = 1'b0;
+    p_cancel_cyc[id]  = -1;
+    p_move_cyc[id]    = -10;
     p_requested[id]   = 1'b0;
     p_granted[id]     = 1'b0;
     p_gdrop[id]       = 1'b0;
@@ -328,17 +367,94 @@ module tb_ibuf;
     for (int t = 0; t < NUM_TARGETS; t++) target_q[t].delete();
     for (int k = 0; k < NUM_KEYS; k++) key_q[k].delete();
     f_write_cyc.delete();
-    for (int t = 0; t < NUM_TAGS; t++) tag_busy[t] = 1'b0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      tag_busy[t] = 1'b0;
+      tag_id[t]   = -1;
+    end
     for (int b = 0; b < NUM_BUFS; b++) rb_count[b] = 0;
+    for (int c = 0; c < TILE_DIM; c++) begin
+      deny_q[c].delete();
+      deny_at[c].delete();
+    end
   endtask
 
   // --------------------------------------------------------------------------
   // Request and flit checks
   // --------------------------------------------------------------------------
+  // A cancel must name a request that waited at least the timeout, or one
+  // whose grant crossed it. The tile model denies most of them, after a
+  // random delay, and lets the rest be granted.
+  task automatic take_cancel(input mr_req_t req);
+    int target;
+    int id;
+    int pos;
+    target = target_of(int'(req.out_port), int'(req.out_vc));
+    id     = tag_id[req.tag];
+    if (timeout == 0) $fatal(1, "tb_ibuf: cancel of tag %0d with denial off", req.tag);
+    if (id < 0) $fatal(1, "tb_ibuf: cancel of tag %0d, which never requested", req.tag);
+    pos = -1;
+    foreach (target_q[target][k]) begin
+      if (target_q[target][k] == id) pos = k;
+    end
+    if (pos < 0) begin
+      if (!p_granted[id] || p_gnt_cyc[id] < cyc - 1)
+        $fatal(1, "tb_ibuf: cycle %0d cancel of tag %0d matches no waiting request", cyc, req.tag);
+      cov_cancel_crossed++;
+      return;
+    end
+    if (!p_has_alt[id]) $fatal(1, "tb_ibuf: cancel of packet %0d without an alternate", id);
+    if (p_cancel_cyc[id] >= 0) $fatal(1, "tb_ibuf: packet %0d cancelled twice", id);
+    if (cyc - p_req_cyc[id] < timeout)
+      $fatal(1, "tb_ibuf: packet %0d cancelled %0d cycles after its request, timeout %0d", id,
+             cyc - p_req_cyc[id], timeout);
+    if (cyc - p_req_cyc[id] == timeout) cov_cancel_exact++;
+    if (pos > 0 && !p_has_alt[target_q[target][0]]) cov_cancel_behind++;
+    p_cancel_cyc[id] = cyc;
+    if (chance(deny_pct)) begin
+      int c;
+      c = int'(req.out_port) % TILE_DIM;
+      target_q[target].delete(pos);
+      deny_q[c].push_back(id);
+      deny_at[c].push_back(cyc + urand(1, 8));
+    end else begin
+      cov_cancel_kept++;
+    end
+  endtask
+
+  // The packet takes its alternate, as the input must on a denial.
+  task automatic move_packet(input int id);
+    int key;
+    key = p_vc[id] * NUM_TARGETS + target_of(p_port[id], p_ovc[id]);
+    foreach (key_q[key][k]) begin
+      if (key_q[key][k] == id) begin
+        key_q[key].delete(k);
+        break;
+      end
+    end
+    n_moves++;
+    if (p_alt_rev[id] && !p_revised[id]) n_moves_rev++;
+    p_port[id]        = p_alt_port[id];
+    p_ovc[id]         = p_alt_ovc[id];
+    p_nonmin[id]      = 1'b1;
+    p_igroup[id]      = p_alt_igroup[id];
+    p_revised[id]     = p_alt_rev[id];
+    p_has_alt[id]     = 1'b0;
+    p_moved[id]       = 1'b1;
+    p_move_cyc[id]    = cyc + 1;
+    p_requested[id]   = 1'b0;
+    p_cancel_cyc[id]  = -1;
+    tag_busy[p_tag[id]] = 1'b0;
+    vc_first[p_vc[id]] = 0;
+  endtask
+
   task automatic take_request(input mr_req_t req);
     int v;
     int target;
     int id;
+    if (req.cancel) begin
+      take_cancel(req);
+      return;
+    end
     v      = int'(req.tag) / WINDOW_K;
     target = target_of(int'(req.out_port), int'(req.out_vc));
     if (int'(req.out_port) >= NUM_PORTS) $fatal(1, "tb_ibuf: request for port %0d", req.out_port);
@@ -349,12 +465,14 @@ module tb_ibuf;
       vc_first[v]++;
     end
 
-    // The request must be the oldest packet of its VC and target not yet requested.
+    // The request must be the oldest packet of its VC and target not yet
+    // requested. A packet moved in the cycle before this request was chosen
+    // did not have its new target yet.
     id = -1;
     for (int i = vc_first[v]; i < vc_list[v].size(); i++) begin
       int c;
       c = vc_list[v][i];
-      if (id < 0 && !p_requested[c] && p_drop[c] == 0 && target_of(
+      if (id < 0 && !p_requested[c] && p_drop[c] == 0 && p_move_cyc[c] + 2 <= cyc && target_of(
               p_port[c], p_ovc[c]
           ) == target) begin
         id = c;
@@ -370,7 +488,9 @@ module tb_ibuf;
       $fatal(
           1, "tb_ibuf: packet %0d requested length %0d, head says %0d", id, req.length, p_len[id]
       );
-    if (req.has_alt) $fatal(1, "tb_ibuf: request with has_alt");
+    if (req.has_alt != p_has_alt[id])
+      $fatal(1, "tb_ibuf: packet %0d requested with has_alt %0b", id, req.has_alt);
+    if (p_moved[id]) cov_rerequest++;
     if (target_q[target].size() >= 2)
       $fatal(1, "tb_ibuf: third outstanding request for target %0d", target);
     if (target_q[target].size() == 1) cov_slot_full++;
@@ -380,6 +500,7 @@ module tb_ibuf;
     p_tag[id]         = int'(req.tag);
     p_ready_at[id]    = cyc + urand(gnt_min, gnt_max);
     tag_busy[req.tag] = 1'b1;
+    tag_id[req.tag]   = id;
     target_q[target].push_back(id);
 
     if (cyc - p_route_cyc[id] < lat_rr_min) lat_rr_min = cyc - p_route_cyc[id];
@@ -404,11 +525,16 @@ module tb_ibuf;
         $fatal(1, "tb_ibuf: packet %0d on the row bus without a send grant", id);
       if (p_dispatched[id]) $fatal(1, "tb_ibuf: packet %0d dispatched twice", id);
 
+      // A moved packet has left the order of its first target.
       key = p_vc[id] * NUM_TARGETS + target_of(p_port[id], p_ovc[id]);
       while (key_q[key].size() != 0 && p_gdrop[key_q[key][0]]) void'(key_q[key].pop_front());
-      if (key_q[key].size() == 0 || key_q[key][0] != id)
-        $fatal(1, "tb_ibuf: packet %0d overtakes an older packet of its VC and target", id);
-      void'(key_q[key].pop_front());
+      if (p_moved[id]) begin
+        cov_moved_sent++;
+      end else begin
+        if (key_q[key].size() == 0 || key_q[key][0] != id)
+          $fatal(1, "tb_ibuf: packet %0d overtakes an older packet of its VC and target", id);
+        void'(key_q[key].pop_front());
+      end
 
       // The packet sat in the window at least from request to grant, and at
       // most since its head was written.
@@ -663,6 +789,8 @@ module tb_ibuf;
           );
       end
       if (cfg.ibuf_ev.valid) ev_seen[cfg.ibuf_ev.code][cfg.ibuf_ev.vc]++;
+      if (cfg.move_nonmin) n_strobe++;
+      if (cfg.move_revised) n_strobe_rev++;
       if (row.req_valid) take_request(row.req);
       if (row.flit_valid) take_flit(row.flit, row.flit_col);
 
@@ -678,9 +806,11 @@ module tb_ibuf;
         route.nonminimal  = p_nonmin[id];
         route.inter_group = GROUP_BITS'(p_igroup[id]);
         route.revised     = p_revised[id];
-        route.has_alt     = chance(30);
-        route.alt_port    = PORT_BITS'(urand(0, NUM_PORTS - 1));
-        route.alt_vc      = VC_BITS'(urand(0, NUM_VCS - 1));
+        route.has_alt     = p_has_alt[id];
+        route.alt_port    = PORT_BITS'(p_alt_port[id]);
+        route.alt_vc      = VC_BITS'(p_alt_ovc[id]);
+        route.alt_inter_group = GROUP_BITS'(p_alt_igroup[id]);
+        route.alt_revised = p_alt_rev[id];
         route.in_vc       = VC_BITS'(p_vc[id]);
         rtres.route <= route;
         p_route_cyc[id] = cyc + 1;
@@ -695,10 +825,45 @@ module tb_ibuf;
       drive_intake(cyc + 1);
 
       // ---- grants for cycle cyc + 1
+      // A cancelled request with no grant must have been cancelled within
+      // the timeout plus one cycle per other cancel of the window.
+      if (timeout != 0) begin
+        for (int t = 0; t < NUM_TARGETS; t++) begin
+          foreach (target_q[t][k]) begin
+            int id;
+            id = target_q[t][k];
+            if (p_has_alt[id] && p_cancel_cyc[id] < 0 && cyc - p_req_cyc[id] > timeout + NUM_TAGS)
+              $fatal(1, "tb_ibuf: packet %0d waits %0d cycles without a cancel", id,
+                     cyc - p_req_cyc[id]);
+          end
+        end
+      end
+      begin
+        int denied;
+        denied = 0;
+        for (int c = 0; c < TILE_DIM; c++) begin
+          if (deny_q[c].size() != 0 && deny_at[c][0] <= cyc + 1) denied++;
+        end
+        if (denied > 1) cov_deny_same++;
+      end
       for (int c = 0; c < TILE_DIM; c++) begin
         int cands[$];
         cands.delete();
         row.gnt_valid[c] <= 1'b0;
+        if (deny_q[c].size() != 0 && deny_at[c][0] <= cyc + 1) begin
+          mr_gnt_t grant;
+          int      id;
+          id = deny_q[c].pop_front();
+          void'(deny_at[c].pop_front());
+          grant      = '0;
+          grant.tag0 = TAG_BITS'(p_tag[id]);
+          grant.deny = 1'b1;
+          move_packet(id);
+          cov_deny++;
+          row.gnt_valid[c] <= 1'b1;
+          row.gnt[c]       <= grant;
+          continue;
+        end
         if (grant_en) begin
           for (int t = 0; t < NUM_TARGETS; t++) begin
             if ((t / NUM_VCS) % TILE_DIM == c && target_q[t].size() != 0
@@ -992,6 +1157,42 @@ module tb_ibuf;
         count, cyc - start, max_occ, lat_rr_min, lat_rr_max, lat_gf_min, lat_gf_max);
   endtask
 
+  // Requests that wait past the timeout are cancelled, most are denied and
+  // move to their alternate, the rest are granted after the cancel.
+  task automatic phase_deny(input string name, input int limit, input int count);
+    int made;
+    int start;
+    settings(10, 1, 4 * limit + 20, 30, 0, 80);
+    alt_pct              = 60;
+    deny_pct             = 75;
+    timeout              = limit;
+    cfg.reroute_timeout  = TIMEOUT_BITS'(limit);
+    grant_en             = 1'b1;
+    drain_en             = 1'b1;
+    made                 = 0;
+    start                = cyc;
+    while (made < count) begin
+      if (cyc - start > 200 * count) $fatal(1, "tb_ibuf: %s traffic stalled", name);
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (tx_q[v].size() < 3 && made < count && chance(40)) begin
+          void'(rand_pkt(v, 0, 10));
+          made++;
+        end
+      end
+      wait_cycles(1);
+    end
+    wait_quiet(name, 40000);
+    timeout             = 0;
+    cfg.reroute_timeout = '0;
+    alt_pct             = 30;
+    wait_cycles(2 * NUM_TAGS);
+    if (n_strobe != n_moves || n_strobe_rev != n_moves_rev)
+      $fatal(1, "tb_ibuf: %s: %0d nonminimal and %0d revised strobes for %0d and %0d moves", name,
+             n_strobe, n_strobe_rev, n_moves, n_moves_rev);
+    $display("tb_ibuf: %s: timeout %0d, %0d packets, %0d moved, %0d of them revised", name, limit,
+             count, n_moves, n_moves_rev);
+  endtask
+
   // fill all 512 slots with every VC holding at least a maximum packet
   task automatic phase_full(input string name);
     int total;
@@ -1221,6 +1422,14 @@ module tb_ibuf;
     lat_ct_count   = 0;
     lat_ct_max     = 0;
     first_flit_en  = 1'b0;
+    alt_pct        = 30;
+    deny_pct       = 0;
+    timeout        = 0;
+    n_moves        = 0;
+    n_moves_rev    = 0;
+    n_strobe       = 0;
+    n_strobe_rev   = 0;
+    cfg.reroute_timeout = '0;
     lat_rr_min     = 1000;
     lat_rr_max     = 0;
     lat_gf_min     = 1000;
@@ -1252,6 +1461,8 @@ module tb_ibuf;
     phase_trunc_storm(1500);
     phase_reset();
     phase_first_flit();
+    phase_deny("denial", 12, 3000);
+    phase_deny("denial at once", 1, 1500);
     phase_full("full buffer at the end");
 
     $display(
@@ -1276,6 +1487,15 @@ module tb_ibuf;
         || cov_link_hold == 0 || cov_cut_hold == 0 || cov_cut_ram == 0 || cov_cut_wait == 0
         || cov_drop_trunc == 0 || cov_head_cut == 0)
       $fatal(1, "tb_ibuf: a coverage point was never hit");
+    $display(
+        "tb_ibuf: coverage: cancels at the timeout %0d, kept %0d, crossing a grant %0d, behind a request without alternate %0d",
+        cov_cancel_exact, cov_cancel_kept, cov_cancel_crossed, cov_cancel_behind);
+    $display(
+        "tb_ibuf: coverage: denials %0d, in one cycle from two tiles %0d, requested again %0d, moved packets sent %0d",
+        cov_deny, cov_deny_same, cov_rerequest, cov_moved_sent);
+    if (cov_cancel_exact == 0 || cov_cancel_kept == 0 || cov_cancel_behind == 0 || cov_deny == 0
+        || cov_deny_same == 0 || cov_rerequest == 0 || cov_moved_sent == 0)
+      $fatal(1, "tb_ibuf: a denial coverage point was never hit");
     $display("tb_ibuf: PASS (TILE_DIM %0d)", TILE_DIM);
     $finish;
   end
