@@ -122,11 +122,12 @@ Every input has its own row interface, seen by the tiles of its row. A request
 goes to the tile in the column of its output (out_port mod TILE_DIM), which
 ignores requests for other columns. A request names the output, output VC,
 payload length and a tag. The tag is the input VC in its upper three bits and
-the window place in its lower two.
+the window place in its lower two. A request with cancel set asks the tile to
+deny the earlier request with the same output, VC and tag (section 3.5).
 
 Each tile returns at most one grant per cycle to each input of its row, in
 element c of gnt. A grant names one or two tags (two set), with the pool that
-was charged, the epoch and the drop flag. Two tags in one grant are the two
+was charged, the epoch and the drop and deny flags. Two tags in one grant are the two
 oldest requests of one slot, in request order.
 
 A flit on the row bus goes to the tile in column flit_col, into the row buffer
@@ -267,17 +268,94 @@ carries err and zero data when the truncation came after that flit left.
 3.5 Denial
 ----------
 
-Denial belongs to adaptive routing and is not built in this release. The
-rule is fixed here so that the lanes and grants already carry its fields.
-A request that has waited past the re-route timeout and whose packet has an
-alternate route is denied by its tile, not by the allocator. The tile checks
-every request it holds, including second entries of a slot and requests that
-are not presented on a lane, and denies one whose slot has no grant in
-flight. A denial clears the request like a grant and reaches the input as a
-grant with deny set, and the input moves the packet to its alternate. Denial
-in the tile is needed because a lane shows only the oldest request of a tile,
-so an ordered packet without an alternate would otherwise hide every younger
-request of the tile from the allocator.
+Denial is shared between the input and the tile. The input times its own
+requests, and the tile decides, because only the tile knows whether a grant
+for a request can still be on its way. The allocator takes no part and never
+sets deny.
+
+Every window entry of mr_ibuf counts the cycles since its request was on the
+request bus. When REROUTE_TIMEOUT cycles have passed without a grant and the
+packet has an alternate route, the input sends a cancel on the request bus: a
+request with cancel set that names the output, the output VC and the tag of
+the waiting request. Cancels go ahead of new requests, oldest entry first.
+An ordered packet or a packet without an alternate is never cancelled and
+keeps its lane. Younger requests behind it, in the same slot or at other
+inputs of the same tile, are cancelled by their own inputs, so they are
+denied without ever being shown on the lane.
+
+The tile takes a cancel only for an ungranted request in its slot, first or
+second entry. A cancel for any other tag is ignored, because the grant of that
+request is then already on its way to the input. From the cycle after the
+cancel the slot is taken off its lane. A lane seen by the allocator in cycle
+L can still produce a column grant in cycle L + 2 (section 3.2), so the slot
+holds its cancelled entries for three cycles (LANE_GNT_CYCLES + 1). A column
+grant that arrives during the hold is applied as usual, and a cancelled entry
+that it covers is granted, not denied. After the hold the first cancelled
+entry that is still ungranted becomes a grant with deny set that names its
+tag, one entry per cycle, and returns to the input like any other grant. A
+denied second entry moves ahead of the first, which stays the first
+ungranted request and keeps its age. A cancel that arrives while the slot is
+off its lane joins the hold that is running. The slot returns to its lane in
+the cycle after its last cancelled entry is decided.
+
+A request is therefore never both granted and denied. No column grant can
+reach the slot after the hold until the slot is shown on a lane again, and a
+grant during the hold removes the entry from the cancel.
+
+The timing of one cancel is listed below, counted from the cycle q in which
+the request is on the request bus. It holds when no other cancel of the input
+goes first and no other grant of the tile returns to the input first, each of
+which adds one cycle.
+
+=============================================  ==========================
+Event                                          Cycle
+=============================================  ==========================
+Request on the request bus                     q
+Last grant seen by the input that stops the    q + REROUTE_TIMEOUT - 2
+cancel
+Cancel on the request bus                      q + REROUTE_TIMEOUT
+Slot off its lane                              q + REROUTE_TIMEOUT + 2
+Last column grant that reaches the slot        q + REROUTE_TIMEOUT + 3
+Denial decided in the slot                     q + REROUTE_TIMEOUT + 4
+Denial on gnt at the input, packet moved       q + REROUTE_TIMEOUT + 6
+Request on the alternate, at the earliest      q + REROUTE_TIMEOUT + 8
+=============================================  ==========================
+
+A second cancelled entry of the same slot is decided one cycle after the
+first. A cancel that joins a running hold is decided when that hold ends,
+up to three cycles earlier than listed.
+
+On a denial the input moves the packet to its alternate. out_port and out_vc
+take alt_port and alt_vc, nonminimal is set, inter_group takes
+alt_inter_group, revised takes alt_revised and has_alt is cleared. mr_vcsel
+sets alt_revised when the alternate is taken at the first local hop, or when
+the head is already revised. The packet is then routed and not requested, and
+requests again under the rules of section 3.1. A moved packet leaves the
+request order of its first target, which is allowed because it is not
+ordered.
+
+CNT_NONMIN and CNT_REVISED count a move through the move_nonmin and
+move_revised strobes of mr_ibuf. mr_vcsel counts only packets that it routes
+Valiant, not those that stay minimal with an alternate, so a moved packet is
+counted once. Denials from several tiles can reach an input in one cycle, so
+mr_ibuf keeps a count of strobes owed and sends one per cycle.
+
+The bound checkers listed below assert the rules of denial.
+
+================  ============================================================
+Checker           Assertions
+================  ============================================================
+mr_tile_deny_chk  No column grant reaches a slot whose hold has run out while
+                  a cancel waits. No slot is granted and denied in one cycle.
+                  Every cancelled entry has has_alt. No lane shows a slot
+                  that was off its lane in the cycle before.
+mr_ibuf_deny_chk  A denial names an entry that is requested, not granted and
+                  cancelled. No entry is granted and denied. A denied packet
+                  had an alternate and is not ordered. A denied packet
+                  requests again before it is granted or leaves the window.
+                  A cancel leaves at least REROUTE_TIMEOUT cycles after its
+                  request.
+================  ============================================================
 
 4 Pipeline and latency
 ======================
@@ -636,7 +714,8 @@ A packet that goes Valiant leaves with nonminimal set and inter_group set to
 its intermediate group, and at the first local hop with revised set, so that
 mr_vcsel gives it L1 on a local port or G0 on a global port. An adaptive
 packet that stays minimal carries its best Valiant candidate as alternate
-(has_alt, alt_port, alt_vc and alt_inter_group of mr_route_t). The
+(has_alt, alt_port, alt_vc, alt_inter_group and alt_revised of
+mr_route_t). The
 alternate's VC is the level that the Valiant route would take at this
 switch. An alternate whose port role or rank would make it unroutable, or
 whose packet is dropped, is not kept. Taking the alternate at the first local

@@ -111,7 +111,10 @@ yet says so, and the gap is also in the known-issues list of the README.
      - critical
      - A request that waits past a re-route timeout is denied when its packet
        has an alternate route, and the packet moves to it.
-     - Not built yet. Denial is part of adaptive routing.
+     - unit-ibuf (cancels at the timeout, denials, the move to the
+       alternate and the strobes), unit-tile (cancels around grants),
+       mr_ibuf_deny_chk and mr_tile_deny_chk in every top-level test, where
+       REROUTE_TIMEOUT is 64 after reset.
    * - R12
      - The metric is counted from a register and needs a multiply, so inputs
        see it six cycles late.
@@ -168,8 +171,8 @@ cases. They are entered here as they were settled in the design.
      - The tile, not the allocator, denies timed-out requests that have an
        alternate, including second entries of a slot and requests that are
        not presented.
-     - Not built yet. The rule is in the specification of denial, which is
-       part of adaptive routing.
+     - unit-tile (denials of second entries and of requests that no lane
+       shows), unit-ibuf (cancels behind a request without an alternate).
    * - S3
      - Ages that start at window entry make a late input's first packet
        younger than about 244 packets of other inputs, so it waits about

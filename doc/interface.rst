@@ -326,11 +326,22 @@ alternate), and CNT_REVISED counts those that were revised here.
 --------------------------------
 
 A request that has waited REROUTE_TIMEOUT cycles without a grant, whose
-packet has an alternate route, is denied and the packet takes its alternate
+packet has an alternate route, is denied, and the packet takes its alternate
 route as if it had been chosen when the head was routed. At the first local
 hop this move is the packet's revision. Ordered packets and packets without
-an alternate are never denied and wait for their grant. A REROUTE_TIMEOUT of
-0 turns denial off.
+an alternate are never denied and wait for their grant, and they never keep
+the requests of other packets from being denied. A REROUTE_TIMEOUT of 0
+turns denial off.
+
+A request is denied only after it has waited at least REROUTE_TIMEOUT
+cycles. A grant that is already on its way at that point is kept, so a
+request is never both granted and denied. The denial reaches the input
+REROUTE_TIMEOUT + 6 cycles after the request. It can come up to three cycles
+earlier when another request of the same input for the same output and VC
+was denied just before, and it comes one cycle later for every other denial
+of the same input that goes first and every other grant that the same tile
+returns to that input first. CNT_NONMIN counts the move, and CNT_REVISED
+counts it at the first local hop.
 
 6 Errors and link events
 ========================

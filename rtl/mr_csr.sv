@@ -188,23 +188,23 @@ module mr_csr
   // every corner of the array.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ev_q       <= '0;
-      flit_in_q  <= '0;
-      pkt_in_q   <= '0;
-      flit_out_q <= '0;
-      pkt_out_q  <= '0;
-      nonmin_q   <= '0;
-      revised_q  <= '0;
+      ev_q        <= '0;
+      flit_in_q   <= '0;
+      pkt_in_q    <= '0;
+      flit_out_q  <= '0;
+      pkt_out_q   <= '0;
+      nonmin_q    <= '0;
+      revised_q   <= '0;
       moved_q     <= '0;
       moved_rev_q <= '0;
     end else begin
-      ev_q       <= ev_in;
-      flit_in_q  <= flit_in;
-      pkt_in_q   <= pkt_in;
-      flit_out_q <= flit_out;
-      pkt_out_q  <= pkt_out;
-      nonmin_q   <= nonmin;
-      revised_q  <= revised;
+      ev_q        <= ev_in;
+      flit_in_q   <= flit_in;
+      pkt_in_q    <= pkt_in;
+      flit_out_q  <= flit_out;
+      pkt_out_q   <= pkt_out;
+      nonmin_q    <= nonmin;
+      revised_q   <= revised;
       moved_q     <= moved;
       moved_rev_q <= moved_rev;
     end
@@ -270,19 +270,19 @@ module mr_csr
     mr_csr_counters #(
         .NUM_SOURCES(NUM_SOURCES)
     ) u_counters (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .flit_in (flit_in_q[p]),
-        .pkt_in  (pkt_in_q[p]),
-        .flit_out(flit_out_q[p]),
-        .pkt_out (pkt_out_q[p]),
-        .nonmin  (nonmin_q[p]),
-        .revised (revised_q[p]),
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .flit_in      (flit_in_q[p]),
+        .pkt_in       (pkt_in_q[p]),
+        .flit_out     (flit_out_q[p]),
+        .pkt_out      (pkt_out_q[p]),
+        .nonmin       (nonmin_q[p]),
+        .revised      (revised_q[p]),
         .moved_nonmin (moved_q[p]),
         .moved_revised(moved_rev_q[p]),
-        .ev      (ev_q[p]),
-        .clear   (cnt_clear[p]),
-        .count   (count[p])
+        .ev           (ev_q[p]),
+        .clear        (cnt_clear[p]),
+        .count        (count[p])
     );
   end
 

@@ -141,48 +141,48 @@ module mr_ibuf
   // Window
   // --------------------------------------------------------------------------
   mr_ibuf_window u_window (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .enter_valid (enter_valid),
-      .enter_entry (enter_entry),
-      .enter_slot  (enter_slot),
-      .enter_length(enter_length),
-      .enter_routed(enter_routed),
-      .enter_route (enter_route),
-      .enter_fresh (enter_fresh),
-      .result_valid(result_valid),
-      .result_slot (result_slot),
-      .result_route(result_route),
-      .entry_valid (entry_valid),
-      .req_valid   (req_valid),
-      .req         (req),
-      .gnt_valid   (row.gnt_valid),
-      .gnt         (row.gnt),
-      .room_ret    (row.room_ret),
-      .queue_space (queue_space),
-      .engine_idle (engine_idle),
-      .queue_empty (queue_empty),
-      .sel_push    (sel_push),
-      .sel_slot    (sel_slot),
-      .sel_length  (sel_length),
-      .sel_route   (sel_route),
-      .sel_pool    (sel_pool),
-      .sel_epoch   (sel_epoch),
-      .sel_age     (sel_age),
-      .sel_down    (sel_down),
-      .fast_valid  (fast_valid),
-      .fast_slot   (fast_slot),
-      .fast_length (fast_length),
-      .fast_route  (fast_route),
-      .fast_pool   (fast_pool),
-      .fast_epoch  (fast_epoch),
-      .fast_age    (fast_age),
-      .refund_valid(refund_valid),
-      .refund_buf  (refund_buf),
-      .refund_flits(refund_flits),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enter_valid    (enter_valid),
+      .enter_entry    (enter_entry),
+      .enter_slot     (enter_slot),
+      .enter_length   (enter_length),
+      .enter_routed   (enter_routed),
+      .enter_route    (enter_route),
+      .enter_fresh    (enter_fresh),
+      .result_valid   (result_valid),
+      .result_slot    (result_slot),
+      .result_route   (result_route),
+      .entry_valid    (entry_valid),
+      .req_valid      (req_valid),
+      .req            (req),
+      .gnt_valid      (row.gnt_valid),
+      .gnt            (row.gnt),
+      .room_ret       (row.room_ret),
+      .queue_space    (queue_space),
+      .engine_idle    (engine_idle),
+      .queue_empty    (queue_empty),
+      .sel_push       (sel_push),
+      .sel_slot       (sel_slot),
+      .sel_length     (sel_length),
+      .sel_route      (sel_route),
+      .sel_pool       (sel_pool),
+      .sel_epoch      (sel_epoch),
+      .sel_age        (sel_age),
+      .sel_down       (sel_down),
+      .fast_valid     (fast_valid),
+      .fast_slot      (fast_slot),
+      .fast_length    (fast_length),
+      .fast_route     (fast_route),
+      .fast_pool      (fast_pool),
+      .fast_epoch     (fast_epoch),
+      .fast_age       (fast_age),
+      .refund_valid   (refund_valid),
+      .refund_buf     (refund_buf),
+      .refund_flits   (refund_flits),
       .reroute_timeout(cfg.reroute_timeout),
-      .move_nonmin (move_nonmin),
-      .move_revised(move_revised)
+      .move_nonmin    (move_nonmin),
+      .move_revised   (move_revised)
   );
 
   // --------------------------------------------------------------------------
@@ -237,12 +237,12 @@ module mr_ibuf
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign row.req_valid  = req_valid;
-  assign row.req        = req;
-  assign row.flit_valid = flit_valid;
-  assign row.flit       = flit;
-  assign row.flit_col   = flit_col;
-  assign cfg.ibuf_ev    = ibuf_ev;
+  assign row.req_valid    = req_valid;
+  assign row.req          = req;
+  assign row.flit_valid   = flit_valid;
+  assign row.flit         = flit;
+  assign row.flit_col     = flit_col;
+  assign cfg.ibuf_ev      = ibuf_ev;
   assign cfg.move_nonmin  = move_nonmin;
   assign cfg.move_revised = move_revised;
 

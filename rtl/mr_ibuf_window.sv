@@ -115,30 +115,30 @@ module mr_ibuf_window
   // enter one per cycle, so this is the order of time in the window.
   // settle_q counts the cycles until the pair matrices reflect a new route:
   // 2 after a fill, 1 after a route result, 0 once settled.
-  entry_vec_t                 valid_q;
-  entry_vec_t                 routed_q;
-  entry_vec_t                 requested_q;
-  entry_vec_t                 granted_q;
-  entry_vec_t                 gnt_pool_q;
-  entry_vec_t                 gnt_epoch_q;
-  entry_vec_t                 gnt_drop_q;
-  entry_vec_t                 room_fit_q;
-  entry_vec_t                 pair_full_q;
-  logic                       none_pending_q;
-  logic       [          1:0] settle_q       [NUM_ENTRIES];
-  logic       [SLOT_BITS-1:0] slot_q         [NUM_ENTRIES];
-  logic       [ LEN_BITS-1:0] length_q       [NUM_ENTRIES];
-  mr_route_t                  route_q        [NUM_ENTRIES];
-  logic       [ AGE_BITS-1:0] age_q          [NUM_ENTRIES];
-  entry_vec_t                 older_q        [NUM_ENTRIES];
-  entry_vec_t                 same_target_q  [NUM_ENTRIES];
-  entry_vec_t                 same_buf_q     [NUM_ENTRIES];
-  entry_vec_t                 cancel_q;
-  entry_vec_t                 expire_q;
-  logic       [TIMEOUT_BITS-1:0] wait_q      [NUM_ENTRIES];
-  entry_vec_t                 cancel_ok;
-  entry_vec_t                 cancel_win;
-  logic                       cancel_any;
+  entry_vec_t                    valid_q;
+  entry_vec_t                    routed_q;
+  entry_vec_t                    requested_q;
+  entry_vec_t                    granted_q;
+  entry_vec_t                    gnt_pool_q;
+  entry_vec_t                    gnt_epoch_q;
+  entry_vec_t                    gnt_drop_q;
+  entry_vec_t                    room_fit_q;
+  entry_vec_t                    pair_full_q;
+  logic                          none_pending_q;
+  logic       [             1:0] settle_q       [NUM_ENTRIES];
+  logic       [   SLOT_BITS-1:0] slot_q         [NUM_ENTRIES];
+  logic       [    LEN_BITS-1:0] length_q       [NUM_ENTRIES];
+  mr_route_t                     route_q        [NUM_ENTRIES];
+  logic       [    AGE_BITS-1:0] age_q          [NUM_ENTRIES];
+  entry_vec_t                    older_q        [NUM_ENTRIES];
+  entry_vec_t                    same_target_q  [NUM_ENTRIES];
+  entry_vec_t                    same_buf_q     [NUM_ENTRIES];
+  entry_vec_t                    cancel_q;
+  entry_vec_t                    expire_q;
+  logic       [TIMEOUT_BITS-1:0] wait_q         [NUM_ENTRIES];
+  entry_vec_t                    cancel_ok;
+  entry_vec_t                    cancel_win;
+  logic                          cancel_any;
 
   assign entry_valid = valid_q;
 

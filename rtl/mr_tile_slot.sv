@@ -50,34 +50,34 @@ module mr_tile_slot
     logic deny;
   } grant_rec_t;
 
-  logic       [         1:0]               count_q;
-  logic       [         1:0]               granted_q;
-  logic       [AGE_BITS-1:0]               age_q;
-  logic       [         1:0][LEN_BITS-1:0] length_q;
-  logic       [         1:0][TAG_BITS-1:0] tag_q;
-  logic       [         1:0]               has_alt_q;
-  grant_rec_t [         1:0]               rec_q;
-  logic       [         1:0]               cancel_q;
-  logic       [HOLD_BITS-1:0]              hold_q;
+  logic       [          1:0]               count_q;
+  logic       [          1:0]               granted_q;
+  logic       [ AGE_BITS-1:0]               age_q;
+  logic       [          1:0][LEN_BITS-1:0] length_q;
+  logic       [          1:0][TAG_BITS-1:0] tag_q;
+  logic       [          1:0]               has_alt_q;
+  grant_rec_t [          1:0]               rec_q;
+  logic       [          1:0]               cancel_q;
+  logic       [HOLD_BITS-1:0]               hold_q;
 
-  logic       [         1:0]               count_d;
-  logic       [         1:0]               granted_d;
-  logic       [AGE_BITS-1:0]               age_d;
-  logic       [         1:0][LEN_BITS-1:0] length_d;
-  logic       [         1:0][TAG_BITS-1:0] tag_d;
-  logic       [         1:0]               has_alt_d;
-  grant_rec_t [         1:0]               rec_d;
-  logic       [         1:0]               cancel_d;
-  logic       [HOLD_BITS-1:0]              hold_d;
+  logic       [          1:0]               count_d;
+  logic       [          1:0]               granted_d;
+  logic       [ AGE_BITS-1:0]               age_d;
+  logic       [          1:0][LEN_BITS-1:0] length_d;
+  logic       [          1:0][TAG_BITS-1:0] tag_d;
+  logic       [          1:0]               has_alt_d;
+  grant_rec_t [          1:0]               rec_d;
+  logic       [          1:0]               cancel_d;
+  logic       [HOLD_BITS-1:0]               hold_d;
 
-  grant_rec_t                              new_rec;
-  logic       [         1:0]               pop_count;
-  logic       [         1:0]               count_kept;
-  logic       [         1:0]               granted_kept;
-  logic                                    restart;
-  logic       [         1:0]               cancel_kept;
-  logic                                    deny_first;
-  logic                                    cancel_hit;
+  grant_rec_t                               new_rec;
+  logic       [          1:0]               pop_count;
+  logic       [          1:0]               count_kept;
+  logic       [          1:0]               granted_kept;
+  logic                                     restart;
+  logic       [          1:0]               cancel_kept;
+  logic                                     deny_first;
+  logic                                     cancel_hit;
 
   assign new_rec = '{
           two: cgnt_two,
@@ -87,7 +87,13 @@ module mr_tile_slot
           deny: cgnt_deny
       };
 
-  localparam grant_rec_t DENY_REC = '{two: 1'b0, pool: 1'b0, epoch: 1'b0, drop: 1'b0, deny: 1'b1};
+  localparam grant_rec_t DENY_REC = '{
+      two: 1'b0,
+      pool: 1'b0,
+      epoch: 1'b0,
+      drop: 1'b0,
+      deny: 1'b1
+  };
 
   // --------------------------------------------------------------------------
   // Cancel hold
@@ -143,12 +149,12 @@ module mr_tile_slot
       end else begin
         // The second entry is denied ahead of the first, which stays the
         // first ungranted request and keeps its age.
-        length_d     = {length_q[0], length_q[1]};
-        tag_d        = {tag_q[0], tag_q[1]};
-        has_alt_d    = {has_alt_q[0], has_alt_q[1]};
-        cancel_kept  = {cancel_kept[0], cancel_kept[1]};
-        rec_d[0]     = DENY_REC;
-        granted_d    = 2'd1;
+        length_d    = {length_q[0], length_q[1]};
+        tag_d       = {tag_q[0], tag_q[1]};
+        has_alt_d   = {has_alt_q[0], has_alt_q[1]};
+        cancel_kept = {cancel_kept[0], cancel_kept[1]};
+        rec_d[0]    = DENY_REC;
+        granted_d   = 2'd1;
       end
     end
 

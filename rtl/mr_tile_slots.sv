@@ -20,26 +20,26 @@ module mr_tile_slots
   // --------------------------------------------------------------------------
   // Slot array, indexed [input][local output][VC]
   // --------------------------------------------------------------------------
-  logic    [         1:0]               slot_count  [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [         1:0]               slot_granted[TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [         1:0][LEN_BITS-1:0] slot_length [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [         1:0][TAG_BITS-1:0] slot_tag    [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [         1:0]               slot_has_alt[TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [AGE_BITS-1:0]               slot_age    [TILE_DIM] [TILE_DIM][NUM_VCS];
-  mr_gnt_t                              slot_head   [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                 slot_masked [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                 slot_deny   [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic    [         1:0]               slot_count    [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic    [         1:0]               slot_granted  [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic    [         1:0][LEN_BITS-1:0] slot_length   [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic    [         1:0][TAG_BITS-1:0] slot_tag      [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic    [         1:0]               slot_has_alt  [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic    [AGE_BITS-1:0]               slot_age      [TILE_DIM] [TILE_DIM][NUM_VCS];
+  mr_gnt_t                              slot_head     [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                 slot_masked   [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                 slot_deny     [TILE_DIM] [TILE_DIM][NUM_VCS];
   logic    [         1:0]               slot_cancelled[TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                 slot_settled[TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                 slot_cancel [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                 slot_settled  [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                 slot_cancel   [TILE_DIM] [TILE_DIM][NUM_VCS];
 
-  logic                                 slot_push   [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                 slot_mark   [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                 slot_forward[TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                 slot_direct [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                 slot_push     [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                 slot_mark     [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                 slot_forward  [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                 slot_direct   [TILE_DIM] [TILE_DIM][NUM_VCS];
 
   // Column grant as seen by each input
-  logic    [TILE_DIM-1:0]               cgnt_to     [TILE_DIM];
+  logic    [TILE_DIM-1:0]               cgnt_to       [TILE_DIM];
 
   for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_cgnt_to
     for (genvar i = 0; i < TILE_DIM; i++) begin : g_in
@@ -54,7 +54,7 @@ module mr_tile_slots
 
     assign req_here = req_valid[i] && (port_col(req[i].out_port) == col_id) && !req[i].cancel;
     assign cancel_here = req_valid[i] && (port_col(req[i].out_port) == col_id) && req[i].cancel;
-    assign req_out  = port_row(req[i].out_port);
+    assign req_out = port_row(req[i].out_port);
 
     for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_out
       for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc

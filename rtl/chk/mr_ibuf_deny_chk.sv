@@ -57,9 +57,9 @@ module mr_ibuf_deny_chk
   // Request ages on the bus and requests owed after a denial
   // --------------------------------------------------------------------------
   // The timeout that decided a cancel is the one of two cycles before it.
-  logic [TIMEOUT_BITS-1:0] timeout_q [2];
-  logic [            31:0] on_bus_q  [NUM_ENTRIES];
-  logic [NUM_ENTRIES-1:0]  redo_q;
+  logic [TIMEOUT_BITS-1:0] timeout_q[          2];
+  logic [            31:0] on_bus_q [NUM_ENTRIES];
+  logic [ NUM_ENTRIES-1:0] redo_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -104,8 +104,7 @@ module mr_ibuf_deny_chk
     else $error("%m: denial of entry %0d, which has no alternate", e);
 
     a_deny_ordered :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        deny_hit[e] |-> !ordered_q[entry_slot[e]])
+    assert property (@(posedge clk) disable iff (!rst_n) deny_hit[e] |-> !ordered_q[entry_slot[e]])
     else $error("%m: denial of ordered packet in entry %0d", e);
 
     a_denied_requested_again :

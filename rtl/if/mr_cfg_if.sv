@@ -132,12 +132,7 @@ interface mr_cfg_if;
 
   modport vcsel(output rt_nonmin, output rt_revised);
 
-  modport ibuf(
-      input reroute_timeout,
-      output ibuf_ev,
-      output move_nonmin,
-      output move_revised
-  );
+  modport ibuf(input reroute_timeout, output ibuf_ev, output move_nonmin, output move_revised);
 
   modport fabric(input reroute_timeout);
 

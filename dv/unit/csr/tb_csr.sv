@@ -36,7 +36,7 @@ module tb_csr;
 
   localparam int NUM_SRC = 4;
   localparam int NUM_CNT = 8;
-  localparam int NUM_STROBES = 6;
+  localparam int NUM_STROBES = 8;
   localparam int CNT_DROPS = 4;
   localparam int CNT_ERRORS = 5;
   localparam logic [31:0] ALL_ONES = 32'hFFFF_FFFF;
@@ -106,29 +106,31 @@ module tb_csr;
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     int unsigned wait_cycles;
 
-    assign cfg_if[p].port_up     = port_up[p];
-    assign cfg_if[p].active_bank = route_bank[p];
-    assign cfg_if[p].rx_ev       = ev[p][0];
-    assign cfg_if[p].ibuf_ev     = ev[p][1];
-    assign cfg_if[p].col_ev      = ev[p][2];
-    assign cfg_if[p].tx_ev       = ev[p][3];
-    assign cfg_if[p].rx_flit_in  = strobe[p][0];
-    assign cfg_if[p].rx_pkt_in   = strobe[p][1];
-    assign cfg_if[p].tx_flit_out = strobe[p][2];
-    assign cfg_if[p].tx_pkt_out  = strobe[p][3];
-    assign cfg_if[p].rt_nonmin   = strobe[p][4];
-    assign cfg_if[p].rt_revised  = strobe[p][5];
+    assign cfg_if[p].port_up      = port_up[p];
+    assign cfg_if[p].active_bank  = route_bank[p];
+    assign cfg_if[p].rx_ev        = ev[p][0];
+    assign cfg_if[p].ibuf_ev      = ev[p][1];
+    assign cfg_if[p].col_ev       = ev[p][2];
+    assign cfg_if[p].tx_ev        = ev[p][3];
+    assign cfg_if[p].rx_flit_in   = strobe[p][0];
+    assign cfg_if[p].rx_pkt_in    = strobe[p][1];
+    assign cfg_if[p].tx_flit_out  = strobe[p][2];
+    assign cfg_if[p].tx_pkt_out   = strobe[p][3];
+    assign cfg_if[p].rt_nonmin    = strobe[p][4];
+    assign cfg_if[p].rt_revised   = strobe[p][5];
+    assign cfg_if[p].move_nonmin  = strobe[p][6];
+    assign cfg_if[p].move_revised = strobe[p][7];
 
-    assign tbl_bank[p]           = cfg_if[p].tbl_bank;
-    assign cfg_group[p]          = cfg_if[p].my_group;
-    assign cfg_switch[p]         = cfg_if[p].my_switch;
-    assign cfg_gcount[p]         = cfg_if[p].group_count;
-    assign cfg_roles[p]          = cfg_if[p].roles;
-    assign cfg_mask[p]           = cfg_if[p].port_mask;
-    assign cfg_reserve[p]        = cfg_if[p].reserve;
-    assign cfg_shared[p]         = cfg_if[p].shared;
-    assign cfg_timeout[p]        = cfg_if[p].rx_timeout;
-    assign cfg_gnt_cap[p]        = cfg_if[p].gnt_cap;
+    assign tbl_bank[p]            = cfg_if[p].tbl_bank;
+    assign cfg_group[p]           = cfg_if[p].my_group;
+    assign cfg_switch[p]          = cfg_if[p].my_switch;
+    assign cfg_gcount[p]          = cfg_if[p].group_count;
+    assign cfg_roles[p]           = cfg_if[p].roles;
+    assign cfg_mask[p]            = cfg_if[p].port_mask;
+    assign cfg_reserve[p]         = cfg_if[p].reserve;
+    assign cfg_shared[p]          = cfg_if[p].shared;
+    assign cfg_timeout[p]         = cfg_if[p].rx_timeout;
+    assign cfg_gnt_cap[p]         = cfg_if[p].gnt_cap;
 
     // fake route unit: moves to the selected bank after a random wait
     always @(posedge clk) begin
@@ -434,7 +436,8 @@ module tb_csr;
 
   function automatic void set_strobe(input int port, input int which);
     strobe[port][which] = 1'b1;
-    count_up(port, (which < 4) ? which : which + 2, 1);
+    // the route and move strobes both count into CNT_NONMIN and CNT_REVISED
+    count_up(port, (which < 4) ? which : ((which < 6) ? which + 2 : which), 1);
   endfunction
 
   task automatic pulse();

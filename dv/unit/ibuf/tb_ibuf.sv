@@ -405,8 +405,13 @@ module tb_ibuf;
     if (!p_has_alt[id]) $fatal(1, "tb_ibuf: cancel of packet %0d without an alternate", id);
     if (p_cancel_cyc[id] >= 0) $fatal(1, "tb_ibuf: packet %0d cancelled twice", id);
     if (cyc - p_req_cyc[id] < timeout)
-      $fatal(1, "tb_ibuf: packet %0d cancelled %0d cycles after its request, timeout %0d", id,
-             cyc - p_req_cyc[id], timeout);
+      $fatal(
+          1,
+          "tb_ibuf: packet %0d cancelled %0d cycles after its request, timeout %0d",
+          id,
+          cyc - p_req_cyc[id],
+          timeout
+      );
     if (cyc - p_req_cyc[id] == timeout) cov_cancel_exact++;
     if (pos > 0 && !p_has_alt[target_q[target][0]]) cov_cancel_behind++;
     p_cancel_cyc[id] = cyc;
@@ -433,18 +438,18 @@ module tb_ibuf;
     end
     n_moves++;
     if (p_alt_rev[id] && !p_revised[id]) n_moves_rev++;
-    p_port[id]        = p_alt_port[id];
-    p_ovc[id]         = p_alt_ovc[id];
-    p_nonmin[id]      = 1'b1;
-    p_igroup[id]      = p_alt_igroup[id];
-    p_revised[id]     = p_alt_rev[id];
-    p_has_alt[id]     = 1'b0;
-    p_moved[id]       = 1'b1;
-    p_move_cyc[id]    = cyc + 1;
-    p_requested[id]   = 1'b0;
-    p_cancel_cyc[id]  = -1;
+    p_port[id]          = p_alt_port[id];
+    p_ovc[id]           = p_alt_ovc[id];
+    p_nonmin[id]        = 1'b1;
+    p_igroup[id]        = p_alt_igroup[id];
+    p_revised[id]       = p_alt_rev[id];
+    p_has_alt[id]       = 1'b0;
+    p_moved[id]         = 1'b1;
+    p_move_cyc[id]      = cyc + 1;
+    p_requested[id]     = 1'b0;
+    p_cancel_cyc[id]    = -1;
     tag_busy[p_tag[id]] = 1'b0;
-    vc_first[p_vc[id]] = 0;
+    vc_first[p_vc[id]]  = 0;
   endtask
 
   task automatic take_request(input mr_req_t req);
@@ -799,19 +804,19 @@ module tb_ibuf;
       if (rt_v[2]) begin
         mr_route_t route;
         int        id;
-        id                = rt_id[2];
-        route.drop        = mr_drop_e'(p_drop[id]);
-        route.out_port    = PORT_BITS'(p_port[id]);
-        route.out_vc      = VC_BITS'(p_ovc[id]);
-        route.nonminimal  = p_nonmin[id];
-        route.inter_group = GROUP_BITS'(p_igroup[id]);
-        route.revised     = p_revised[id];
-        route.has_alt     = p_has_alt[id];
-        route.alt_port    = PORT_BITS'(p_alt_port[id]);
-        route.alt_vc      = VC_BITS'(p_alt_ovc[id]);
+        id                    = rt_id[2];
+        route.drop            = mr_drop_e'(p_drop[id]);
+        route.out_port        = PORT_BITS'(p_port[id]);
+        route.out_vc          = VC_BITS'(p_ovc[id]);
+        route.nonminimal      = p_nonmin[id];
+        route.inter_group     = GROUP_BITS'(p_igroup[id]);
+        route.revised         = p_revised[id];
+        route.has_alt         = p_has_alt[id];
+        route.alt_port        = PORT_BITS'(p_alt_port[id]);
+        route.alt_vc          = VC_BITS'(p_alt_ovc[id]);
         route.alt_inter_group = GROUP_BITS'(p_alt_igroup[id]);
-        route.alt_revised = p_alt_rev[id];
-        route.in_vc       = VC_BITS'(p_vc[id]);
+        route.alt_revised     = p_alt_rev[id];
+        route.in_vc           = VC_BITS'(p_vc[id]);
         rtres.route <= route;
         p_route_cyc[id] = cyc + 1;
       end
@@ -833,8 +838,12 @@ module tb_ibuf;
             int id;
             id = target_q[t][k];
             if (p_has_alt[id] && p_cancel_cyc[id] < 0 && cyc - p_req_cyc[id] > timeout + NUM_TAGS)
-              $fatal(1, "tb_ibuf: packet %0d waits %0d cycles without a cancel", id,
-                     cyc - p_req_cyc[id]);
+              $fatal(
+                  1,
+                  "tb_ibuf: packet %0d waits %0d cycles without a cancel",
+                  id,
+                  cyc - p_req_cyc[id]
+              );
           end
         end
       end
@@ -1163,14 +1172,14 @@ module tb_ibuf;
     int made;
     int start;
     settings(10, 1, 4 * limit + 20, 30, 0, 80);
-    alt_pct              = 60;
-    deny_pct             = 75;
-    timeout              = limit;
-    cfg.reroute_timeout  = TIMEOUT_BITS'(limit);
-    grant_en             = 1'b1;
-    drain_en             = 1'b1;
-    made                 = 0;
-    start                = cyc;
+    alt_pct             = 60;
+    deny_pct            = 75;
+    timeout             = limit;
+    cfg.reroute_timeout = TIMEOUT_BITS'(limit);
+    grant_en            = 1'b1;
+    drain_en            = 1'b1;
+    made                = 0;
+    start               = cyc;
     while (made < count) begin
       if (cyc - start > 200 * count) $fatal(1, "tb_ibuf: %s traffic stalled", name);
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -1187,8 +1196,15 @@ module tb_ibuf;
     alt_pct             = 30;
     wait_cycles(2 * NUM_TAGS);
     if (n_strobe != n_moves || n_strobe_rev != n_moves_rev)
-      $fatal(1, "tb_ibuf: %s: %0d nonminimal and %0d revised strobes for %0d and %0d moves", name,
-             n_strobe, n_strobe_rev, n_moves, n_moves_rev);
+      $fatal(
+          1,
+          "tb_ibuf: %s: %0d nonminimal and %0d revised strobes for %0d and %0d moves",
+          name,
+          n_strobe,
+          n_strobe_rev,
+          n_moves,
+          n_moves_rev
+      );
     $display("tb_ibuf: %s: timeout %0d, %0d packets, %0d moved, %0d of them revised", name, limit,
              count, n_moves, n_moves_rev);
   endtask
@@ -1398,45 +1414,45 @@ module tb_ibuf;
   initial begin
     int count;
     if (!$value$plusargs("pkts=%d", count)) count = 4000;
-    verbose        = $test$plusargs("verbose");
-    cov_fill       = 0;
-    cov_bypass     = 0;
-    cov_fast       = 0;
-    cov_two        = 0;
-    cov_gdrop      = 0;
-    cov_rdrop      = 0;
-    cov_early      = 0;
-    cov_form_tail  = 0;
-    cov_form_extra = 0;
-    cov_slot_full  = 0;
-    cov_queue_full = 0;
-    cov_reuse      = 0;
-    cov_jump       = 0;
-    cov_link_hold  = 0;
-    cov_cut_hold   = 0;
-    cov_cut_ram    = 0;
-    cov_cut_wait   = 0;
-    cov_cut_first  = 0;
-    cov_drop_trunc = 0;
-    cov_head_cut   = 0;
-    lat_ct_count   = 0;
-    lat_ct_max     = 0;
-    first_flit_en  = 1'b0;
-    alt_pct        = 30;
-    deny_pct       = 0;
-    timeout        = 0;
-    n_moves        = 0;
-    n_moves_rev    = 0;
-    n_strobe       = 0;
-    n_strobe_rev   = 0;
+    verbose             = $test$plusargs("verbose");
+    cov_fill            = 0;
+    cov_bypass          = 0;
+    cov_fast            = 0;
+    cov_two             = 0;
+    cov_gdrop           = 0;
+    cov_rdrop           = 0;
+    cov_early           = 0;
+    cov_form_tail       = 0;
+    cov_form_extra      = 0;
+    cov_slot_full       = 0;
+    cov_queue_full      = 0;
+    cov_reuse           = 0;
+    cov_jump            = 0;
+    cov_link_hold       = 0;
+    cov_cut_hold        = 0;
+    cov_cut_ram         = 0;
+    cov_cut_wait        = 0;
+    cov_cut_first       = 0;
+    cov_drop_trunc      = 0;
+    cov_head_cut        = 0;
+    lat_ct_count        = 0;
+    lat_ct_max          = 0;
+    first_flit_en       = 1'b0;
+    alt_pct             = 30;
+    deny_pct            = 0;
+    timeout             = 0;
+    n_moves             = 0;
+    n_moves_rev         = 0;
+    n_strobe            = 0;
+    n_strobe_rev        = 0;
     cfg.reroute_timeout = '0;
-    lat_rr_min     = 1000;
-    lat_rr_max     = 0;
-    lat_gf_min     = 1000;
-    lat_gf_max     = 0;
-    rx_en          = 1'b1;
-    grant_en       = 1'b0;
-    drain_en       = 1'b0;
+    lat_rr_min          = 1000;
+    lat_rr_max          = 0;
+    lat_gf_min          = 1000;
+    lat_gf_max          = 0;
+    rx_en               = 1'b1;
+    grant_en            = 1'b0;
+    drain_en            = 1'b0;
     settings(0, 1, 1, 0, 0, 100);
     model_clear();
 

@@ -531,8 +531,9 @@ module tb_tile;
       d_cgnt[lo]       = mr_cgnt_t'(CGNT_BITS'($urandom));
 
       // New pick from this cycle's lanes
-      if (!hold_grants && chance(grant_pct) &&
-          (pick_q[lo].size() == 0 || pick_q[lo][$].cyc < cyc + grant_delay)) begin
+      if (!hold_grants && chance(
+              grant_pct
+          ) && (pick_q[lo].size() == 0 || pick_q[lo][$].cyc < cyc + grant_delay)) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           bit in_flight;
           in_flight = 1'b0;
@@ -630,13 +631,13 @@ module tb_tile;
              ));
         continue;
       end
-      due.two   = cgnt.two;
-      due.tag0  = TAG_BITS'(slot_q[s][0].tag);
-      due.tag1  = cgnt.two ? TAG_BITS'(slot_q[s][1].tag) : '0;
-      due.pool  = cgnt.pool;
+      due.two = cgnt.two;
+      due.tag0 = TAG_BITS'(slot_q[s][0].tag);
+      due.tag1 = cgnt.two ? TAG_BITS'(slot_q[s][1].tag) : '0;
+      due.pool = cgnt.pool;
       due.epoch = cgnt.epoch;
-      due.drop  = cgnt.drop;
-      due.deny  = cgnt.deny;
+      due.drop = cgnt.drop;
+      due.deny = cgnt.deny;
       granted_now[s] = 1'b1;
       for (int k = 0; k < n; k++) begin
         req_entry_t entry;
@@ -733,7 +734,7 @@ module tb_tile;
             if (granted_cyc[i][t] == cyc) cov_cancel_same++;
             else cov_cancel_late++;
           end else begin
-            slot_q[s][k].cancelled  = 1'b1;
+            slot_q[s][k].cancelled = 1'b1;
             slot_q[s][k].cancel_cyc = cyc;
             slot_q[s][k].hidden = k > 0 || !o_lane[lo][v].valid ||
                 int'(o_lane[lo][v].in_local) != i;

@@ -64,6 +64,11 @@ The following is built and tested in this release.
   count, ADAPT_BIAS, a hysteresis bit per minimal port, an LFSR per input,
   the alternate route in every result that could still change, and the
   CNT_NONMIN and CNT_REVISED strobes. The route pipeline takes four cycles.
+- Denial after REROUTE_TIMEOUT: the input cancels a request that waits too
+  long and has an alternate, the tile takes the slot off its lane, waits
+  out grants already decided and denies the request, and the input moves
+  the packet to its alternate and requests again. Tested in unit-tile and
+  unit-ibuf (see the known issues for the top level).
 - AXI4-Lite register block with table programming, bank swap, per-port
   counters, an error log and an interrupt.
 
@@ -128,9 +133,9 @@ and in dv/known_failures.txt.
 
 | Item | Reason |
 |---|---|
-| Denial is not built | The route pipeline produces the alternate route of every adaptive packet that stays minimal, but no tile denies a request and REROUTE_TIMEOUT has no effect, so a packet never moves to its alternate (review R5, R11 and S2). |
-| Adaptive routing is tested in the unit testbench only | unit-rx checks costing, hysteresis, bias, draws, scaling, bank tags and alternates against its own model. The top-level reference model still routes minimally, so a top-level test whose outputs become congested may see Valiant routes that the model does not expect. |
-| Top-level tests fail on the congestion checker and on Valiant routes | top2-directed, top2-random and top2-random-s2 fail. The congestion checker reports a changed field that is not sent as a count-0 message (a_zero_sent), which the congestion branch shows on its own. In top2-random the reference model also flags packets that adaptive routing sends Valiant, because it routes every packet minimally. The adaptive reference model is later work. |
+| Denial is not tested at the top level | unit-tile and unit-ibuf test cancels, denials and the move to the alternate, and mr_tile_deny_chk and mr_ibuf_deny_chk are bound in every top-level test. The top-level tests with adaptive traffic stop on the congestion checker before they can show a denial (next item). |
+| Adaptive routing is tested mostly in the unit testbench | unit-rx checks costing, hysteresis, bias, draws, scaling, bank tags and alternates against its own model. At the top level only top2-valiant-draw and top2-regs-adapt pass against the reference model, which accepts every legal route. The other adaptive tests stop on the congestion checker. |
+| Top-level tests stop on the congestion checker and on a window fill | top2-directed, top2-adaptive-zero, top2-ordered-adaptive, top2-adaptive-idle, top2-adaptive-swap and top2-cong-field stop on the congestion checker (a_zero_sent or a_zero_cause), which the congestion branch shows on its own. top2-random and top2-random-s2 stop on a_fill_routed of mr_ibuf_chk, a packet entering the window before its route result. mr_ibuf_route expects route results three cycles after the head, but the adaptive route pipeline takes four. Each of these tests fails in the same cycle on the merge of the adaptive, tile and input buffer branches without denial. |
 | No top-level congestion tests | The metric terms, weights, saturation, field and count-0 messages are tested in unit-col, and the broadcast and field are checked by assertions in every top-level test. No top-level test sets the congestion registers yet. |
 | Requirement figures not measured | Zero-load latency, uniform throughput and the hot-spot wait need the full-size model. A full-size Verilator build of mr_top with the checkers needs more than the machine's 24 GB. Hierarchical verilation of the tile logic fits in 3.3 GB, but the tile checker reaches into those blocks, which hierarchical mode does not allow. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
