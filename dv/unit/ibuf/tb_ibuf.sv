@@ -1171,6 +1171,10 @@ module tb_ibuf;
   task automatic phase_deny(input string name, input int limit, input int count);
     int made;
     int start;
+    int moves_before;
+    int revised_before;
+    moves_before   = n_moves;
+    revised_before = n_moves_rev;
     settings(10, 1, 4 * limit + 20, 30, 0, 80);
     alt_pct             = 60;
     deny_pct            = 75;
@@ -1206,7 +1210,7 @@ module tb_ibuf;
           n_moves_rev
       );
     $display("tb_ibuf: %s: timeout %0d, %0d packets, %0d moved, %0d of them revised", name, limit,
-             count, n_moves, n_moves_rev);
+             count, n_moves - moves_before, n_moves_rev - revised_before);
   endtask
 
   // fill all 512 slots with every VC holding at least a maximum packet
