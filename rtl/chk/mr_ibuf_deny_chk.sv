@@ -126,7 +126,7 @@ bind mr_ibuf mr_ibuf_deny_chk u_deny_chk (
     .rst_n          (rst_n),
     .wr_valid       (wr.wr_valid),
     .wr_head        (wr.wr_head),
-    .wr_head_bits   (wr.wr_data[HEAD_BITS-1:0]),
+    .wr_head_bits   (wr.wr_data[mr_pkg::HEAD_BITS-1:0]),
     .alloc_slot     (u_store.alloc_slot),
     .entry_valid    (entry_valid),
     .entry_requested(u_window.requested_q),
