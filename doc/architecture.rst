@@ -275,9 +275,9 @@ sets deny.
 
 Every window entry of mr_ibuf counts the cycles since its request was on the
 request bus. When REROUTE_TIMEOUT cycles have passed without a grant and the
-packet has an alternate route, the input sends a cancel on the request bus: a
-request with cancel set that names the output, the output VC and the tag of
-the waiting request. Cancels go ahead of new requests, oldest entry first.
+packet has an alternate route, the input sends a cancel on the request bus.
+A cancel is a request with cancel set that names the output, the output VC
+and the tag of the waiting request. Cancels go ahead of new requests, oldest entry first.
 An ordered packet or a packet without an alternate is never cancelled and
 keeps its lane. Younger requests behind it, in the same slot or at other
 inputs of the same tile, are cancelled by their own inputs, so they are

@@ -145,6 +145,7 @@ and in dv/known_failures.txt.
 | Credits in the first cycle of link-up are lost | mr_rx raises port_up one cycle after link_up rises, so mr_tx ignores a credit message in the first cycle that link_up is high. The testbench neighbor may advertise in that cycle, and the VC or pool whose advertisement is lost has no credits until the link goes down and up again. top2-credit-shared-s4 fails this way, as do seeds 5 and 7 of credit-cross, seed 7 of credit-race and seeds 7 and 11 of credit-shared. The interface specification (section 4.3, "up from the cycle link_up is seen high") must state which cycle is meant before the RTL or the testbench is changed. |
 | Single flow below link rate | top2-flow fails: one input to one output VC reaches 0.25, 0.50, 0.75, 0.995 and 0.64 of link rate for 1, 2, 3, 4 and 9 flits against 0.9 for two flits and more. |
 | Credit message one cycle into a link drop | A credit message that mr_rx hands to mr_tx in the cycle link_up falls leaves on out_cr one cycle later, while the port is down. top2-out-down with seeds 3, 4, 5 and 7 and top2-in-down with seed 3 fail on it. These seeds are not in the test list. |
+| unit-csr expects 0x050 to be unmapped | tb_csr still lists 0x050 as an unmapped address, where ADAPT_BIAS now sits, so unit-csr fails on the write and read of that address. It fails the same way on the merge without denial. The counter checks, including the move strobes, pass. |
 | Six mutants survive | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. |
 | Credit message after an input goes down | top2-in-down-s2 fails: a credit message reaches out_cr in the second cycle after its input went down, which the interface does not allow. mr_rx loads the message in the last cycle the port is up and hands it to mr_tx in the first down cycle, and mr_tx registers it once more. Seed 2 meets this timing since the input buffer rework, which releases the last slot of a truncated packet one cycle later than before. Seeds 3 and 14 fail in the same way with the previous buffer. |
 | Missing tests | A hot spot with a late-starting input (review S3) and the top-level tests at TILE_DIM 4 and 8 are not in the test list. The ordered pair with saturated ages (review R2) is part of top2-ordered-adaptive. |
