@@ -302,6 +302,9 @@ A request is therefore never both granted and denied. No column grant can
 reach the slot after the hold until the slot is shown on a lane again, and a
 grant during the hold removes the entry from the cancel.
 
+While a slot is off its lane, its requests are missing from the W term of
+the output's metric (section 8.1).
+
 The timing of one cancel is listed below, counted from the cycle q in which
 the request is on the request bus. It holds when no other cancel of the input
 goes first and no other grant of the tile returns to the input first, each of
