@@ -47,10 +47,11 @@ column o mod TILE_DIM.
 2 Unit boundaries
 =================
 
-Every boundary is a SystemVerilog interface with modports (``rtl/if``). Unless
-a row below says otherwise, a signal is driven from a flop in the unit that
-drives it, and the receiving unit may use it combinationally in its first
-stage. A ready signal may be combinational, but no valid depends on a ready.
+Every boundary except that of the tile is a SystemVerilog interface with
+modports (``rtl/if``). Unless a row below says otherwise, a signal is driven
+from a flop in the unit that drives it, and the receiving unit may use it
+combinationally in its first stage. A ready signal may be combinational, but
+no valid depends on a ready.
 
 The interfaces and their instances are listed in the following table.
 
@@ -73,6 +74,11 @@ In mr_top the column interfaces are indexed by ``column * TILE_DIM +
 local output`` rather than by output number, so that each tile connects to a
 contiguous slice. Tile (r, c) drives element r of the arrays in each of its
 column interfaces and element c of the arrays in each of its row interfaces.
+
+The tile has packed ports indexed by local input and local output, and takes
+its column number on the col_id input. One tile module therefore serves every
+position, and the testbench verilates it once as a hierarchical block. mr_top
+connects the tile ports to the row and column interfaces.
 
 2.1 Intake to input buffer (mr_wr_if)
 -------------------------------------
@@ -116,11 +122,12 @@ Every input has its own row interface, seen by the tiles of its row. A request
 goes to the tile in the column of its output (out_port mod TILE_DIM), which
 ignores requests for other columns. A request names the output, output VC,
 payload length and a tag. The tag is the input VC in its upper three bits and
-the window place in its lower two.
+the window place in its lower two. A request with cancel set asks the tile to
+deny the earlier request with the same output, VC and tag (section 3.5).
 
 Each tile returns at most one grant per cycle to each input of its row, in
 element c of gnt. A grant names one or two tags (two set), with the pool that
-was charged, the epoch and the drop flag. Two tags in one grant are the two
+was charged, the epoch and the drop and deny flags. Two tags in one grant are the two
 oldest requests of one slot, in request order.
 
 A flit on the row bus goes to the tile in column flit_col, into the row buffer
@@ -265,17 +272,97 @@ cycle t + 1, and its head is on the row bus in cycle t + 3.
 3.5 Denial
 ----------
 
-Denial belongs to adaptive routing and is not built in this release. The
-rule is fixed here so that the lanes and grants already carry its fields.
-A request that has waited past the re-route timeout and whose packet has an
-alternate route is denied by its tile, not by the allocator. The tile checks
-every request it holds, including second entries of a slot and requests that
-are not presented on a lane, and denies one whose slot has no grant in
-flight. A denial clears the request like a grant and reaches the input as a
-grant with deny set, and the input moves the packet to its alternate. Denial
-in the tile is needed because a lane shows only the oldest request of a tile,
-so an ordered packet without an alternate would otherwise hide every younger
-request of the tile from the allocator.
+Denial is shared between the input and the tile. The input times its own
+requests, and the tile decides, because only the tile knows whether a grant
+for a request can still be on its way. The allocator takes no part and never
+sets deny.
+
+Every window entry of mr_ibuf counts the cycles since its request was on the
+request bus. When REROUTE_TIMEOUT cycles have passed without a grant and the
+packet has an alternate route, the input sends a cancel on the request bus.
+A cancel is a request with cancel set that names the output, the output VC
+and the tag of the waiting request. Cancels go ahead of new requests, oldest entry first.
+An ordered packet or a packet without an alternate is never cancelled and
+keeps its lane. Younger requests behind it, in the same slot or at other
+inputs of the same tile, are cancelled by their own inputs, so they are
+denied without ever being shown on the lane.
+
+The tile takes a cancel only for an ungranted request in its slot, first or
+second entry. A cancel for any other tag is ignored, because the grant of that
+request is then already on its way to the input. From the cycle after the
+cancel the slot is taken off its lane. A lane seen by the allocator in cycle
+L can still produce a column grant in cycle L + 2 (section 3.2), so the slot
+holds its cancelled entries for three cycles (LANE_GNT_CYCLES + 1). A column
+grant that arrives during the hold is applied as usual, and a cancelled entry
+that it covers is granted, not denied. After the hold the first cancelled
+entry that is still ungranted becomes a grant with deny set that names its
+tag, one entry per cycle, and returns to the input like any other grant. A
+denied second entry moves ahead of the first, which stays the first
+ungranted request and keeps its age. A cancel that arrives while the slot is
+off its lane joins the hold that is running. The slot returns to its lane in
+the cycle after its last cancelled entry is decided.
+
+A request is therefore never both granted and denied. No column grant can
+reach the slot after the hold until the slot is shown on a lane again, and a
+grant during the hold removes the entry from the cancel.
+
+While a slot is off its lane, its requests are missing from the W term of
+the output's metric (section 8.1).
+
+The timing of one cancel is listed below, counted from the cycle q in which
+the request is on the request bus. It holds when no other cancel of the input
+goes first and no other grant of the tile returns to the input first, each of
+which adds one cycle.
+
+=============================================  ==========================
+Event                                          Cycle
+=============================================  ==========================
+Request on the request bus                     q
+Last grant seen by the input that stops the    q + REROUTE_TIMEOUT - 2
+cancel
+Cancel on the request bus                      q + REROUTE_TIMEOUT
+Slot off its lane                              q + REROUTE_TIMEOUT + 2
+Last column grant that reaches the slot        q + REROUTE_TIMEOUT + 3
+Denial decided in the slot                     q + REROUTE_TIMEOUT + 4
+Denial on gnt at the input, packet moved       q + REROUTE_TIMEOUT + 6
+Request on the alternate, at the earliest      q + REROUTE_TIMEOUT + 8
+=============================================  ==========================
+
+A second cancelled entry of the same slot is decided one cycle after the
+first. A cancel that joins a running hold is decided when that hold ends,
+up to three cycles earlier than listed.
+
+On a denial the input moves the packet to its alternate. out_port and out_vc
+take alt_port and alt_vc, nonminimal is set, inter_group takes
+alt_inter_group, revised takes alt_revised and has_alt is cleared. mr_vcsel
+sets alt_revised when the alternate is taken at the first local hop, or when
+the head is already revised. The packet is then routed and not requested, and
+requests again under the rules of section 3.1. A moved packet leaves the
+request order of its first target, which is allowed because it is not
+ordered.
+
+CNT_NONMIN and CNT_REVISED count a move through the move_nonmin and
+move_revised strobes of mr_ibuf. mr_vcsel counts only packets that it routes
+Valiant, not those that stay minimal with an alternate, so a moved packet is
+counted once. Denials from several tiles can reach an input in one cycle, so
+mr_ibuf keeps a count of strobes owed and sends one per cycle.
+
+The bound checkers listed below assert the rules of denial.
+
+================  ============================================================
+Checker           Assertions
+================  ============================================================
+mr_tile_deny_chk  No column grant reaches a slot whose hold has run out while
+                  a cancel waits. No slot is granted and denied in one cycle.
+                  Every cancelled entry has has_alt. No lane shows a slot
+                  that was off its lane in the cycle before.
+mr_ibuf_deny_chk  A denial names an entry that is requested, not granted and
+                  cancelled. No entry is granted and denied. A denied packet
+                  had an alternate and is not ordered. A denied packet
+                  requests again before it is granted or leaves the window.
+                  A cancel leaves at least REROUTE_TIMEOUT cycles after its
+                  request.
+================  ============================================================
 
 4 Pipeline and latency
 ======================
@@ -632,7 +719,8 @@ A packet that goes Valiant leaves with nonminimal set and inter_group set to
 its intermediate group, and at the first local hop with revised set, so that
 mr_vcsel gives it L1 on a local port or G0 on a global port. An adaptive
 packet that stays minimal carries its best Valiant candidate as alternate
-(has_alt, alt_port, alt_vc and alt_inter_group of mr_route_t). The
+(has_alt, alt_port, alt_vc, alt_inter_group and alt_revised of
+mr_route_t). The
 alternate's VC is the level that the Valiant route would take at this
 switch. An alternate whose port role or rank would make it unroutable, or
 whose packet is dropped, is not kept. Taking the alternate at the first local
@@ -645,95 +733,3 @@ and of every alternate, is above its input rank.
 
 10 Formal proofs
 ================
-
-Three contracts of the design are proved with SymbiYosys at small sizes. The
-proof harnesses and sby files are placed in ``formal/`` and ``make formal``
-runs every proof in ``formal/proofs.txt``. It prints one line per proof and
-fails when a proof fails, is undecided, times out or cannot run. Each main
-property has a cover that shows its condition is reached, and each cover run
-also counts as a proof line. The whole run takes about two minutes on an idle
-machine, and no proof uses more than 70 MB. It is not part of ``make ci`` yet.
-
-The proofs are listed in the following table.
-
-===============  ==================================  ===================  =========
-Proof            Unit and size                       Engine               Result
-===============  ==================================  ===================  =========
-arb-order        mr_age_arb, N 4, ages of 3 bits     abc pdr              unbounded
-arb-wait         mr_age_arb, N 4, ages of 3 bits     abc pdr              unbounded
-tx-credit        mr_tx at full size                  smtbmc (bitwuzla)    unbounded
-ibuf-free        mr_ibuf_free, 16 slots              smtbmc (bitwuzla)    unbounded
-===============  ==================================  ===================  =========
-
-The two smtbmc proofs close by k-induction at a depth of 6 or less. The free
-list is proved with a copy of ``mr_pkg.sv`` in which IBUF_FLITS is 16 and
-SLOT_BITS is 4, written by ``make formal`` before the run.
-
-10.1 Properties
----------------
-
-arb-order proves that the grant is one-hot or zero, that only requesters are
-granted, that a request always gets a grant, and that a granted requester is
-never younger than another requester, comparing ages as unsigned numbers as
-the arbiter does. It also proves that a requester whose age has saturated
-sees at most N - 1 grants to others before its own, so it is served within
-N grants.
-
-arb-wait proves the bound from the start of a wait, with ages that start at
-zero and count up by one per cycle as in the request slots. The bound is
-2 (N - 1) grants to others. A requester that was served once can reach the
-saturated age again, tie with the waiting one and win the tie on the
-round-robin pointer, so N - 1 does not hold there. The proof found this case
-with N 4 and 3-bit ages (four grants to others), and it needs a wait of
-2^AGE_BITS cycles at full size.
-
-tx-credit compares every counter with a wide copy of
-``next = count + returned + refunded - charged``. The copy never falls below
-zero, and the counter equals it or IBUF_FLITS (512) when the copy passes 512,
-and reads zero after a cycle with the port down. A passing counter raises
-EV_CREDIT_OVF in the next cycle, or holds it in the pending slot behind an
-EV_EPOCH_DISCARD event until it can leave, and EV_CREDIT_OVF is never raised
-without an overflow. The refunds are taken from the unit's refund register.
-
-ibuf-free keeps a shadow of the slots that hold a flit. A slot handed out is
-never held already. Every slot is exactly once either held, not yet handed
-out after reset, staged, in the free list RAM or in a RAM read about to land.
-The free list RAM is never read at the address written in the same cycle.
-
-10.2 Assumptions
-----------------
-
-Each harness starts in reset. The other assumptions are the environment
-rules below.
-
-=========  ==========================================  =======================================
-Proof      Assumption                                  Reason
-=========  ==========================================  =======================================
-arb-order  served is the grant and update marks a      Use in mr_tile_slots grant return
-           grant that is taken
-arb-order  A waiting requester with a saturated age    Ages are saturating counters (section 5)
-           keeps it
-arb-wait   As arb-order, and a request starts at age   Request slot ages (section 5)
-           zero and counts up by one per cycle
-tx-credit  A charge never exceeds the counter of the   The allocator charges a pool only when
-           charged pool                                its counter covers the grant (3.2)
-ibuf-free  A flit is written only while fewer than     Pool allocations never sum above 512,
-           IBUF_FLITS slots are held, counting         and mr_rx sees a release one cycle
-           releases of earlier cycles                  after the store does
-ibuf-free  Only a held slot is released                The read engine releases the slot it
-                                                       read
-=========  ==========================================  =======================================
-
-10.3 Not proved
----------------
-
-The wait bound is not proved at the level of mr_tile_switch or of the lanes
-in mr_tile_slots. AGE_BITS is 10 in the package, so a wait reaches the
-saturated age only after 1023 cycles, which is far beyond a bounded proof of
-a tile, and the switch starts the pick of the previous cycle only if it is
-still eligible, so its grant is not the arbiter's grant of the same cycle.
-The lanes update the pointer from the column grant, which names an input that
-was the lane winner two cycles earlier. A tile proof needs a package copy
-with small ages and a harness for the row buffer room, which is later work.
-The properties of arb-order other than the wait bound hold for every use and
-are checked in simulation in every instance by ``mr_age_arb_chk``.

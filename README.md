@@ -63,6 +63,11 @@ The following is built and tested in this release.
   count, ADAPT_BIAS, a hysteresis bit per minimal port, an LFSR per input,
   the alternate route in every result that could still change, and the
   CNT_NONMIN and CNT_REVISED strobes. The route pipeline takes four cycles.
+- Denial after REROUTE_TIMEOUT: the input cancels a request that waits too
+  long and has an alternate, the tile takes the slot off its lane, waits
+  out grants already decided and denies the request, and the input moves
+  the packet to its alternate and requests again. Tested in unit-tile and
+  unit-ibuf (see the known issues for the top level).
 - AXI4-Lite register block with table programming, bank swap, per-port
   counters, an error log and an interrupt.
 
@@ -184,7 +189,7 @@ and in dv/known_failures.txt.
 
 | Item | Reason |
 |---|---|
-| Denial is not built | The route pipeline produces the alternate route of every adaptive packet that stays minimal, but no tile denies a request and REROUTE_TIMEOUT has no effect, so a packet never moves to its alternate (review R5, R11 and S2). |
+| Denial is not tested at the top level | unit-tile and unit-ibuf test cancels, denials and the move to the alternate, and mr_tile_deny_chk and mr_ibuf_deny_chk are bound in every top-level test. The top-level tests with adaptive traffic stop on the congestion checker before they can show a denial (next item). |
 | Requirement figures not measured | Zero-load latency, uniform throughput and the hot-spot wait need the full-size model. A full-size Verilator build of mr_top with the checkers needs more than the machine's 24 GB. Hierarchical verilation of the tile logic fits in 3.3 GB, but the tile checker reaches into those blocks, which hierarchical mode does not allow. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
 | mr_col misses its charge budget | credit.cnt_shared[5] to credit.charge_valid has a setup slack of -246.7 ps (10 charge outputs fail, total -1,952.9 ps). The counters arrive at 30 % of the period and the stage 2 compare, eligibility, VC arbiter and charge OR take 717 ps, against an output budget of 50 %. The fix, not made yet, is to compare the counters in stage 1 and clear the flag of a VC and pool charged in the previous cycle, which starts the path at mr_col flops (about 100 ps). Taken together, the mr_tx counter flop (113 ps), this logic (717 ps) and the mr_tx charge logic (730 ps) fit in the period before wires. |
