@@ -733,3 +733,97 @@ and of every alternate, is above its input rank.
 
 10 Formal proofs
 ================
+
+Three contracts of the design are proved with SymbiYosys at small sizes. The
+proof harnesses and sby files are placed in ``formal/`` and ``make formal``
+runs every proof in ``formal/proofs.txt``. It prints one line per proof and
+fails when a proof fails, is undecided, times out or cannot run. Each main
+property has a cover that shows its condition is reached, and each cover run
+also counts as a proof line. The whole run takes about two minutes on an idle
+machine, and no proof uses more than 70 MB. It is not part of ``make ci`` yet.
+
+The proofs are listed in the following table.
+
+===============  ==================================  ===================  =========
+Proof            Unit and size                       Engine               Result
+===============  ==================================  ===================  =========
+arb-order        mr_age_arb, N 4, ages of 3 bits     abc pdr              unbounded
+arb-wait         mr_age_arb, N 4, ages of 3 bits     abc pdr              unbounded
+tx-credit        mr_tx at full size                  smtbmc (bitwuzla)    unbounded
+ibuf-free        mr_ibuf_free, 16 slots              smtbmc (bitwuzla)    unbounded
+===============  ==================================  ===================  =========
+
+The two smtbmc proofs close by k-induction at a depth of 6 or less. The free
+list is proved with a copy of ``mr_pkg.sv`` in which IBUF_FLITS is 16 and
+SLOT_BITS is 4, written by ``make formal`` before the run.
+
+10.1 Properties
+---------------
+
+arb-order proves that the grant is one-hot or zero, that only requesters are
+granted, that a request always gets a grant, and that a granted requester is
+never younger than another requester, comparing ages as unsigned numbers as
+the arbiter does. It also proves that a requester whose age has saturated
+sees at most N - 1 grants to others before its own, so it is served within
+N grants.
+
+arb-wait proves the bound from the start of a wait, with ages that start at
+zero and count up by one per cycle as in the request slots. The bound is
+2 (N - 1) grants to others. A requester that was served once can reach the
+saturated age again, tie with the waiting one and win the tie on the
+round-robin pointer, so N - 1 does not hold there. The proof found this case
+with N 4 and 3-bit ages (four grants to others), and it needs a wait of
+2^AGE_BITS cycles at full size.
+
+tx-credit compares every counter with a wide copy of
+``next = count + returned + refunded - charged``. The copy never falls below
+zero, and the counter equals it or IBUF_FLITS (512) when the copy passes 512,
+and reads zero after a cycle with the port down. A passing counter raises
+EV_CREDIT_OVF in the next cycle, or holds it in the pending slot behind an
+EV_EPOCH_DISCARD event until it can leave, and EV_CREDIT_OVF is never raised
+without an overflow. The refunds are taken from the unit's refund register.
+
+ibuf-free keeps a shadow of the slots that hold a flit. A slot handed out is
+never held already. Every slot is exactly once either held, not yet handed
+out after reset, staged, in the free list RAM or in a RAM read about to land.
+The free list RAM is never read at the address written in the same cycle.
+
+10.2 Assumptions
+----------------
+
+Each harness starts in reset. The other assumptions are the environment
+rules below.
+
+=========  ==========================================  =======================================
+Proof      Assumption                                  Reason
+=========  ==========================================  =======================================
+arb-order  served is the grant and update marks a      Use in mr_tile_slots grant return
+           grant that is taken
+arb-order  A waiting requester with a saturated age    Ages are saturating counters (section 5)
+           keeps it
+arb-wait   As arb-order, and a request starts at age   Request slot ages (section 5)
+           zero and counts up by one per cycle
+tx-credit  A charge never exceeds the counter of the   The allocator charges a pool only when
+           charged pool                                its counter covers the grant (3.2)
+tx-credit  port_up equals port_up_next of the cycle    mr_rx drives both from its link state
+           before                                      (2.6)
+ibuf-free  A flit is written only while fewer than     Pool allocations never sum above 512,
+           IBUF_FLITS slots are held, counting         and mr_rx sees a release one cycle
+           releases of earlier cycles                  after the store does
+ibuf-free  Only a held slot is released                The read engine releases the slot it
+                                                       read
+=========  ==========================================  =======================================
+
+10.3 Not proved
+---------------
+
+The wait bound is not proved at the level of mr_tile_switch or of the lanes
+in mr_tile_slots. AGE_BITS is 10 in the package, so a wait reaches the
+saturated age only after 1023 cycles, which is far beyond a bounded proof of
+a tile, and the switch starts the pick of the previous cycle only if it is
+still eligible, so its grant is not the arbiter's grant of the same cycle.
+The lanes update the pointer from the column grant, which names an input that
+was the lane winner two cycles earlier. A tile proof needs a package copy
+with small ages and a harness for the row buffer room, which is later work.
+The properties of arb-order other than the wait bound hold for every use and
+are checked in simulation in every instance by ``mr_age_arb_chk``.

@@ -19,6 +19,7 @@ module tx_credit_prf
     input logic                             crret_pool,
     input logic         [CR_COUNT_BITS-1:0] crret_count,
     input logic                             port_up,
+    input logic                             port_up_next,
     input logic                             link_ready,
     input logic                             in_cr_valid,
     input logic         [      VC_BITS-1:0] in_cr_vc,
@@ -50,6 +51,7 @@ module tx_credit_prf
   assign crret.pool          = crret_pool;
   assign crret.count         = crret_count;
   assign crret.port_up       = port_up;
+  assign crret.port_up_next  = port_up_next;
 
   mr_tx dut (
       .clk         (clk),
@@ -108,6 +110,21 @@ module tx_credit_prf
   end
 
   // --------------------------------------------------------------------------
+  // Environment: mr_rx shows the link state one cycle ahead of port_up
+  // --------------------------------------------------------------------------
+  logic up_next_q;
+
+  always_ff @(posedge clk) begin
+    up_next_q <= rst_n && port_up_next;
+  end
+
+  always_comb begin
+    if (!init_q) begin
+      assume (port_up == up_next_q);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Exact counter values
   // --------------------------------------------------------------------------
   // The refund of a short packet is taken from inside the unit, because it
@@ -122,7 +139,7 @@ module tx_credit_prf
   assign refund_vc    = dut.refund_vc_q;
   assign refund_pool  = dut.refund_pool_q;
   assign refund_count = dut.refund_count_q;
-  assign ret_valid    = in_cr_valid && port_up;
+  assign ret_valid    = in_cr_valid && port_up_next;
 
   logic [   WIDE-1:0] res_add     [NUM_VCS];
   logic [   WIDE-1:0] res_take    [NUM_VCS];
@@ -158,7 +175,7 @@ module tx_credit_prf
 
   always_ff @(posedge clk) begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      if (!rst_n || !port_up) begin
+      if (!rst_n || !port_up_next) begin
         res_expect_q[v] <= '0;
       end else if (res_add[v] - res_take[v] > LIMIT) begin
         res_expect_q[v] <= CREDIT_BITS'(IBUF_FLITS);
@@ -167,7 +184,7 @@ module tx_credit_prf
       end
     end
 
-    if (!rst_n || !port_up) begin
+    if (!rst_n || !port_up_next) begin
       shared_expect_q <= '0;
     end else if (shared_add - shared_take > LIMIT) begin
       shared_expect_q <= CREDIT_BITS'(IBUF_FLITS);
