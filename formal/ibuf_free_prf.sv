@@ -123,7 +123,7 @@ module ibuf_free_prf
       end
       for (int a = 0; a < IBUF_FLITS; a++) begin
         if ((a < int'(dut.ram_count_q))
-            && (dut.u_ram.mem[SLOT_BITS'(dut.ram_rd_q + SLOT_BITS'(a))] == SLOT_BITS'(s))) begin
+            && (dut.u_ram.g_flops.mem[SLOT_BITS'(dut.ram_rd_q + SLOT_BITS'(a))] == SLOT_BITS'(s))) begin
           copies[s] = copies[s] + 1'b1;
         end
       end

@@ -25,7 +25,8 @@ module tx_credit_prf
     input logic         [      VC_BITS-1:0] in_cr_vc,
     input logic                             in_cr_pool,
     input logic         [CR_COUNT_BITS-1:0] in_cr_count,
-    input logic         [    CONG_BITS-1:0] in_cr_cong
+    input logic         [    CONG_BITS-1:0] in_cr_cong,
+    input logic         [    CONG_BITS-1:0] cong_field
 );
 
   localparam int WIDE = CREDIT_BITS + 4;
@@ -38,6 +39,9 @@ module tx_credit_prf
   mr_credit_if credit ();
   mr_crret_if crret ();
   mr_cfg_if cfg ();
+  mr_cong_if cong ();
+
+  assign cong.field          = cong_field;
 
   assign out_bus.valid       = out_valid;
   assign out_bus.flit        = out_flit;
@@ -60,6 +64,7 @@ module tx_credit_prf
       .credit      (credit),
       .crret       (crret),
       .cfg         (cfg),
+      .cong        (cong),
       .out_valid   (),
       .out_data    (),
       .out_vc      (),

@@ -129,7 +129,7 @@ module mr_top_chk
         pending_q <= '0;
       end else begin
         pending_q <= pending_q & ~granted;
-        if (rows[p].req_valid) begin
+        if (rows[p].req_valid && !rows[p].req.cancel) begin
           pending_q[rows[p].req.tag] <= 1'b1;
         end
       end
@@ -143,7 +143,13 @@ module mr_top_chk
 
     a_request_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rows[p].req_valid |-> !pending_q[rows[p].req.tag] || granted[rows[p].req.tag]);
+        rows[p].req_valid && !rows[p].req.cancel
+        |-> !pending_q[rows[p].req.tag] || granted[rows[p].req.tag]);
+
+    // A cancel names a request that is still waiting for its grant.
+    a_cancel_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rows[p].req_valid && rows[p].req.cancel |-> pending_q[rows[p].req.tag]);
 
     // ------------------------------------------------------------------------
     // Column grants of column slot p
