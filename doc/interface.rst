@@ -594,8 +594,10 @@ Where two requests meet on one resource the outcome is as follows.
 =========================================  ==================================
 Case                                       Outcome
 =========================================  ==================================
-Packets of one input VC for one output     Leave in arrival order.
-and output VC
+Packets of one input VC for one output     Leave in arrival order, except
+and output VC                              that a packet that moved to its
+                                           alternate route (section 5.6)
+                                           may leave after younger ones.
 Packets of different input VCs, or for     Order is free.
 different outputs
 Ordered packets of one source, one         Arrive in order, because they take

@@ -19,7 +19,7 @@ status=0
 start_all=$SECONDS
 
 # instances in the core, a tile being one mr_tile_slots and one mr_tile_switch
-declare -A count=([mr_csr]=1)
+declare -A count=([mr_csr]=1 [mr_cong]=1)
 
 # ----------------------------------------------------------------------------
 # Tools

@@ -288,13 +288,19 @@ void Scoreboard::flit_out(int port, const Flit& f) {
     }
 
     // order per input VC and output VC
+    // A packet that moved to its alternate route may leave after younger
+    // packets of its input VC (interface section 10). The scoreboard cannot
+    // tell a moved packet from one routed Valiant at its head, so a pair in
+    // which either packet leaves on a route that only Valiant allows is not
+    // checked.
+    bool maybe_moved = valiant && !minimal;
     uint64_t key = (uint64_t(e.in_port) << 24) | (uint64_t(e.in_vc) << 16) |
                    (uint64_t(port) << 8) | uint64_t(f.vc);
     auto ol = order_last_.find(key);
-    if (ol != order_last_.end() && ol->second > e.seq)
-      error("out %d vc %d: %s overtakes a packet sent before it on the same input VC", port,
-            f.vc, pkt_str(e).c_str());
-    order_last_[key] = e.seq;
+    if (ol != order_last_.end() && ol->second.seq > e.seq && !ol->second.moved && !maybe_moved)
+      error("out %d vc %d: %s leaves after a younger packet of the same input VC", port, f.vc,
+            pkt_str(e).c_str());
+    order_last_[key] = {e.seq, maybe_moved};
 
     // ordered flows
     Header h = Header::unpack(e.header);

@@ -161,7 +161,11 @@ class Scoreboard {
   std::vector<OutOpen> out_open_;
   std::unordered_map<uint32_t, Expect> pending_;
   uint64_t seq_ = 0;
-  std::map<uint64_t, uint64_t> order_last_;
+  struct OrderLast {
+    uint64_t seq;
+    bool moved;
+  };
+  std::map<uint64_t, OrderLast> order_last_;
   std::map<std::vector<uint32_t>, uint64_t> flow_last_;
   std::vector<reg::LogEntry> extra_events_;
   std::vector<reg::LogEntry> shape_events_;

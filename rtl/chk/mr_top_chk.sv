@@ -146,10 +146,23 @@ module mr_top_chk
         rows[p].req_valid && !rows[p].req.cancel
         |-> !pending_q[rows[p].req.tag] || granted[rows[p].req.tag]);
 
-    // A cancel names a request that is still waiting for its grant.
+    // A cancel names a request that is still waiting for its grant, or one
+    // whose grant reached the input in the cycle before, because the input
+    // decides a cancel from its registered state.
+    logic [NUM_TAGS-1:0] granted_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        granted_q <= '0;
+      end else begin
+        granted_q <= granted;
+      end
+    end
+
     a_cancel_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rows[p].req_valid && rows[p].req.cancel |-> pending_q[rows[p].req.tag]);
+        rows[p].req_valid && rows[p].req.cancel
+        |-> pending_q[rows[p].req.tag] || granted_q[rows[p].req.tag]);
 
     // ------------------------------------------------------------------------
     // Column grants of column slot p
