@@ -4,7 +4,7 @@
 # ============================================================================
 # Usage: dv/tb/build.sh TILE_DIM
 # The binary is build/verif/td<TILE_DIM>/Vtb. A build newer than every RTL and
-# testbench source is reused.
+# testbench source is reused. Peak memory and time go to build.time.
 set -euo pipefail
 
 dim=${1:?usage: build.sh TILE_DIM}
@@ -43,11 +43,21 @@ if [[ -x $out/Vtb ]]; then
   fi
 fi
 
+# Verilated flat, the full-size top needs more than 24 GB. The tile is
+# verilated once as a hierarchical block instead, at every size.
+if ((dim == 8)); then
+  jobs=4
+else
+  jobs=2
+fi
+
 start=$(date +%s)
-if ! verilator --cc --exe --build -j 2 --assert \
+if ! /usr/bin/time -v -o "$out/build.time" \
+  verilator --cc --exe --build -j "$jobs" --assert \
   --x-initial unique --x-assign unique -O2 -Wno-fatal \
+  --hierarchical \
   +define+MR_TILE_DIM="$dim" \
-  rtl/lint_waivers.vlt -f rtl/mr_rtl.f -f rtl/mr_chk.f \
+  rtl/lint_waivers.vlt dv/tb/hier.vlt -f rtl/mr_rtl.f -f rtl/mr_chk.f \
   --top-module mr_top \
   -CFLAGS "-std=c++17 -DMR_TILE_DIM=$dim -I$root/dv/tb -I$root/sw/include" \
   "${sources[@]}" \
@@ -56,4 +66,5 @@ if ! verilator --cc --exe --build -j 2 --assert \
   echo "FAIL  build of td$dim, see $out/build.log"
   exit 1
 fi
-echo "built $out/Vtb in $(( $(date +%s) - start )) s"
+peak=$(awk -F': ' '/Maximum resident set size/ { printf "%.1f", $2 / 1048576 }' "$out/build.time")
+echo "built $out/Vtb in $(($(date +%s) - start)) s, largest process ${peak} GB"

@@ -177,10 +177,24 @@ void test_perf_hotspot(Harness& h) {
   t_end = t_begin + window;
   h.run(warmup + window);
   running = false;
+
+  // A head still waiting at the end of the window has waited at least this
+  // long, so a starved input is not missed.
+  int still = 0;
+  for (int i = 0; i < P; ++i) {
+    const auto& w = waiting[size_t(i)];
+    if (w.empty() || !w.front().started) continue;
+    ++still;
+    uint64_t wait = h.cycle - w.front().start;
+    if (wait > worst) {
+      worst = wait;
+      worst_in = i;
+    }
+  }
   double mean = count ? double(sum) / double(count) : 0.0;
   fprintf(stdout, "perf-hotspot: %d to 1, 9-flit packets, longest head wait %llu cycles "
-          "(input %d), mean %.1f over %llu packets, target 640\n",
-          P - 1, (unsigned long long)worst, worst_in, mean, (unsigned long long)count);
+          "(input %d), mean %.1f over %llu packets, %d heads still waiting, target 640\n",
+          P - 1, (unsigned long long)worst, worst_in, mean, (unsigned long long)count, still);
   if (count == 0) error("no packet measured");
   if (worst > 640) error("longest head wait %llu cycles above the target of 640",
                          (unsigned long long)worst);
