@@ -101,17 +101,31 @@ it the top-level testbench build and the mutant check, and ended with
 24 test passes and 6 known failures. `make model` runs the Murphi models with rumur and is not part of CI. `make formal` runs the SymbiYosys proofs
 (doc/architecture.rst section 10) and is not part of CI either.
 
+The top-level testbench is built by `bash dv/tb/build.sh DIM`. At every size
+the tile is verilated once as a hierarchical block (dv/tb/hier.vlt) and shared
+by all tile instances. The full-size build (TILE_DIM 8, four jobs) is measured
+in the following table, with memory taken as the sum of the resident memory of
+all build processes, sampled every second.
+
+| Build | Wall time | Peak memory | Largest process |
+|---|---|---|---|
+| dv/tb/build.sh 8 | 55 min | 6.2 GB | 4.1 GB (verilation of mr_top) |
+
+The time was taken while other builds shared the machine. A full-size run
+simulates about 20 to 30 cycles per second, so the requirement figures are
+measured with the make targets below and are not part of the test list.
+
 ## Measured results
 
-No requirement figure has been measured yet. The four performance tests
-exist in the testbench (perf-latency, perf-uniform, perf-hotspot and
-perf-adaptive), but they
-need the full-size model, which is not built yet (see the known issues). The
-figures measured on the units so far are listed below, each with the test that
-printed it.
+The requirement figures of doc/interface.rst section 10 were measured on the
+full-size model with seed 1. The unit figures below them were printed by the
+unit tests named in the last column.
 
 | Figure | Requirement | Measured | Test |
 |---|---|---|---|
+| Zero-load latency, head in to head out | 24 cycles | 18 cycles (mean 18.0 over 100 packets) | make perf-latency |
+| Uniform random accepted throughput, 1 to 9 flits | 0.90 | 0.842 (missed, see the known issues) | make perf-uniform |
+| Hot spot 63 to 1, 9-flit packets, longest head wait | 640 cycles | 567 cycles (mean 567.0 over 2222 packets) | make perf-hotspot |
 | mr_ibuf route result to request | 2 cycles (budget) | 2 cycles | unit-ibuf |
 | mr_ibuf grant to first flit | 2 cycles (budget) | 2 cycles | unit-ibuf |
 | mr_ibuf row bus rate, two VCs backlogged, 1 to 9 flits | 0.95 flit per cycle | 1.00 | unit-ibuf |
@@ -190,17 +204,17 @@ and in dv/known_failures.txt.
 | Item | Reason |
 |---|---|
 | Denial is not tested at the top level | unit-tile and unit-ibuf test cancels, denials and the move to the alternate, and mr_tile_deny_chk and mr_ibuf_deny_chk are bound in every top-level test. The top-level tests with adaptive traffic stop on the congestion checker before they can show a denial (next item). |
-| Requirement figures not measured | Zero-load latency, uniform throughput and the hot-spot wait need the full-size model. A full-size Verilator build of mr_top with the checkers needs more than the machine's 24 GB. Hierarchical verilation of the tile logic fits in 3.3 GB, but the tile checker reaches into those blocks, which hierarchical mode does not allow. |
+| Uniform throughput below the requirement | make perf-uniform accepts 0.842 of port capacity against 0.90. The limit is the cap on granted and unsent flits per output (GNT_CAP, reset value 27). It holds about five packets of the mean length. With the TILE_DIM 2 build the test gives 0.859 at the reset value, 0.925 with GNT_CAP at 40 and 0.934 at 60, while doubling COL_BUF_FLITS (0.861) or ROW_BUF_FLITS (0.876) does not reach the target. A new reset value must be chosen and confirmed at full size. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
 | mr_col misses its charge budget | credit.cnt_shared[5] to credit.charge_valid has a setup slack of -246.7 ps (10 charge outputs fail, total -1,952.9 ps). The counters arrive at 30 % of the period and the stage 2 compare, eligibility, VC arbiter and charge OR take 717 ps, against an output budget of 50 %. The fix, not made yet, is to compare the counters in stage 1 and clear the flag of a VC and pool charged in the previous cycle, which starts the path at mr_col flops (about 100 ps). Taken together, the mr_tx counter flop (113 ps), this logic (717 ps) and the mr_tx charge logic (730 ps) fit in the period before wires. |
 | Formal proofs are not in CI | make formal runs the SymbiYosys proofs of doc/architecture.rst section 10 in about two minutes, but make ci does not call it. |
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
 | One-flit packets run below link rate | A single flow of one-flit packets gets about half the link, because a lane is granted at most every four cycles (three cycles of blackout). The input window turns over at about 0.8 packets per cycle. Two-flit packets reach full rate. |
-| COL_BUF_FLITS is not sized by measurement | The column buffers hold 12 flits. The uniform throughput test must confirm this. |
+| COL_BUF_FLITS is not sized by measurement | The column buffers hold 12 flits. At TILE_DIM 2, doubling them raises uniform throughput by less than 0.01, so they do not limit it there. The uniform test must confirm this at full size once the grant cap is fixed. |
 | Single flow below link rate | top2-flow fails. One input to one output VC reaches 0.25, 0.50 and 0.75 of link rate for 1 to 3 flits, 1.00 for 4 and 5 flits and 0.86, 0.78, 0.73 and 0.69 for 6 to 9 flits, against 0.5 for one flit and 0.9 for two and more. Up to four flits the lane loop sets the rate. A lane is granted at most every four cycles, and with two-request slots the slot never holds two ungranted requests when the allocator looks at it, so no two-request grant forms. From six flits the row buffer room loop sets it. A head waits for the room of the flits before it, and a flit on the row bus in cycle t frees room for a head on the row bus in cycle t + 5. Packets alternating between the two classes reach 0.498 for one flit, 0.92 for two and at least 0.90 for three to nine. |
 | Six mutants survive | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. |
-| Missing tests | A hot spot with a late-starting input (review S3) and the top-level tests at TILE_DIM 4 and 8 are not in the test list. The ordered pair with saturated ages (review R2) is part of top2-ordered-adaptive. |
+| Missing tests | A hot spot with a late-starting input (review S3), and the top-level tests at TILE_DIM 4 and 8 are not in the test list. A full-size test does not fit in the test list because the full-size build alone takes about an hour. |
 
 ## Layout
 
