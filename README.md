@@ -28,7 +28,10 @@ one 425 MHz clock and is configured over a 32-bit AXI4-Lite port.
              |   row: mr_tile (8 x 8 array)   |<----------------| arbiter |
              +--------------------------------+      grants     +---------+
 
-             mr_csr: AXI4-Lite, registers, two-bank tables, counters, error log
+             mr_cong: every output's metric up its column and along each row
+                      to every input, four cycles from the event, and the
+                      congestion field for the credit messages
+             mr_csr:  AXI4-Lite, registers, two-bank tables, counters, error log
 ```
 
 ## Features
@@ -76,7 +79,7 @@ The following is built and tested in this release.
 | Document | Contents |
 |---|---|
 | doc/interface.rst | Ports, formats, credit protocol, routing rules, errors, registers |
-| doc/architecture.rst | Units, unit contracts, request and grant path, latency, storage, congestion metric |
+| doc/architecture.rst | Units, unit contracts, request and grant path, denial, latency, storage, congestion metric, route pipeline, formal proofs |
 | doc/design_review.rst | Review findings and the tests that cover them |
 | doc/model_results.rst | Murphi models of the credit protocol and the allocation pipeline |
 | sw/include/mr_regs.h | Register header for software |
