@@ -86,8 +86,8 @@ The following is built and tested in this release.
 
 ## Build and test
 
-The EDA tools (Verilator, slang, Yosys, Verible, Icarus Verilog) must be on
-PATH. The test command is
+The EDA tools (Verilator, slang, Yosys, Verible, Icarus Verilog, SymbiYosys)
+must be on PATH. The test command is
 
 ```
 make ci
@@ -98,11 +98,11 @@ which runs `make lint`, `make test` and `make elab` and ends with a line
 are kept in it are listed, with reasons, in dv/known_failures.txt. The list
 holds the unit testbenches of mr_rx (with the route pipeline), mr_ibuf,
 mr_tile, mr_col (with mr_tx) and mr_csr, the reference model self-test, the
-top-level tests at TILE_DIM 2 and the mutant check. `.ci/run` installs what is missing and runs the same
-command. A full run on the 8-core development machine took 27 minutes, most of
-it the top-level testbench build and the mutant check, and ended with
-24 test passes and 6 known failures. `make model` runs the Murphi models with rumur and is not part of CI. `make formal` runs the SymbiYosys proofs
-(doc/architecture.rst section 10) and is not part of CI either.
+top-level tests at TILE_DIM 2, the SymbiYosys proofs (`make formal`,
+doc/architecture.rst section 10) and the mutant check. `.ci/run` installs
+what is missing and runs the same command. `make model` runs the Murphi
+models with rumur, and `make synth` runs the unit synthesis below. Neither is
+part of CI.
 
 The top-level testbench is built by `bash dv/tb/build.sh DIM`. At every size
 the tile is verilated once as a hierarchical block (dv/tb/hier.vlt) and shared
@@ -155,9 +155,9 @@ after another. The two logic blocks of mr_tile stand in for the tile. Units
 with interface ports are synthesized as they are, and slang turns those ports
 into plain ports. The target fails when a unit does not synthesize, a report
 line is missing, check_setup reports a problem, or a setup or hold slack is
-negative. The run below took 76 minutes on the 8-core development machine,
-shared with other jobs, and mr_tile_slots alone took 30. A synthesizable
-mr_ibuf will add about 20 minutes.
+negative. A run of every unit takes about 90 minutes on the 8-core
+development machine shared with other jobs, of which mr_tile_slots takes 30
+and mr_ibuf 9. The table below joins two runs (see the known issues).
 
 Every port has an input or output delay of 30 % of the period, with minimum
 delays of 60 ps (input) and 0 ps (output). The credit charge and the output
@@ -178,22 +178,21 @@ The results of the last run are listed below. Area includes the macros.
 | Unit | Cells | Area (um2) | Flops | Macros | Setup slack (ps) | Critical path |
 |---|---|---|---|---|---|---|
 | mr_rx | 9,504 | 1,238.9 | 1,186 | 0 | 642.6 | port_id[0] to u_credit.pending_q[1][0] |
-| mr_route | 8,282 | 3,295.1 | 1,382 | 8 | 908.2 | cfg.port_mask[0] to cand.port_mask[0] |
-| mr_adapt | 665 | 72.4 | 26 | 0 | 897.6 | cand.roles[99] to sel.roles[99] |
-| mr_vcsel | 573 | 59.2 | 26 | 0 | 1,097.2 | sel.port[0] to rtres.route[34] |
-| mr_ibuf | | | | | | fails synthesis (see the known issues) |
+| mr_route | 11,421 | 3,641.8 | 1,524 | 8 | 561.0 | cfg.group_count[3] to scaled_q[4] |
+| mr_adapt | 5,886 | 613.6 | 202 | 0 | 632.4 | cand.valiant_port[1] to cost_valiant_q[0][8] |
+| mr_vcsel | 780 | 88.5 | 47 | 0 | 1,073.2 | sel.port[0] to rtres.route[10] |
+| mr_ibuf | 73,746 | 18,302.3 | 7,878 | 32 | -105.6 | row.gnt[88] to u_store.u_side.rd_data[0] |
 | mr_tile_slots | 230,015 | 30,356.8 | 25,344 | 0 | 788.3 | cgnt[83] to gnt_q[0][33] |
 | mr_tile_switch | 274,108 | 36,728.5 | 43,832 | 0 | 1,073.3 | col_id[0] to g_in[7].g_cls[1].u_buf.mem[6][191] |
 | mr_col | 312,835 | 42,735.2 | 55,065 | 0 | -246.7 | credit.cnt_shared[5] to credit.charge_valid |
-| mr_tx | 3,445 | 456.6 | 400 | 0 | 246.3 | crret.port_up to out.ready |
+| mr_tx | 3,880 | 517.9 | 444 | 0 | 206.8 | credit.charge_flits[0] to pend_vc_q[0] |
 | mr_csr | 183,864 | 23,720.6 | 24,167 | 0 | 663.5 | rst_n to s_axi_bvalid |
 
-Each unit except mr_csr is placed 64 times in the core. Without mr_ibuf, the
-core comes to 7.38 mm2 of cells and macros, with 512 macros (the group
-tables). The flit RAMs of mr_ibuf add 1,024 fakeregfile_128x64 macros (16 per
-port, 0.28 mm2). With the trial figure for mr_ibuf (see the known issues) the
-core would come to about 9.8 mm2 and 1,536 macros. Placement, buffering and
-wires are not in these figures.
+Each unit except mr_csr and mr_cong is placed 64 times in the core. From the
+table, the core comes to about 8.6 mm2 of cells and macros, with 2,560
+macros (the group tables, and the flit, sideband, link, free list,
+descriptor and wait RAMs of mr_ibuf). Placement, buffering and wires are not
+in these figures.
 
 The lone-start path of mr_tile_switch, from a row buffer's state through the
 lone check and the start length into room_q, is its slowest path between
@@ -206,18 +205,21 @@ and in dv/known_failures.txt.
 
 | Item | Reason |
 |---|---|
-| Denial is not tested at the top level | unit-tile and unit-ibuf test cancels, denials and the move to the alternate, and mr_tile_deny_chk and mr_ibuf_deny_chk are bound in every top-level test. The top-level tests with adaptive traffic stop on the congestion checker before they can show a denial (next item). |
-| Uniform throughput below the requirement | make perf-uniform accepts 0.842 of port capacity against 0.90. The limit is the cap on granted and unsent flits per output (GNT_CAP, reset value 27). It holds about five packets of the mean length. With the TILE_DIM 2 build the test gives 0.859 at the reset value, 0.925 with GNT_CAP at 40 and 0.934 at 60, while doubling COL_BUF_FLITS (0.861) or ROW_BUF_FLITS (0.876) does not reach the target. A new reset value must be chosen and confirmed at full size. |
+| Uniform throughput below the requirement | make perf-uniform accepted 0.842 of port capacity against 0.90, with GNT_CAP at its reset value of 27 (about five packets of the mean length). With the TILE_DIM 2 build the test gives 0.859 at the reset value, 0.925 with GNT_CAP at 40 and 0.934 at 60, while doubling COL_BUF_FLITS (0.861) or ROW_BUF_FLITS (0.876) does not reach the target. |
+| Requirement figures measured on an earlier revision | The three figures of the measured-results table were taken on the full-size model before adaptive routing, the congestion broadcast, denial and the input buffer RAMs were merged. The route pipeline has since grown by one cycle, so the zero-load latency is expected at 19 cycles. make perf-adaptive has not been run at full size. At TILE_DIM 2, top2-adaptive-zero sends 100 % of new packets nonminimal within 100 cycles and top2-adaptive-idle stays under 2 %. |
+| Single flow below link rate | top2-flow fails. One input to one output VC reaches 0.25, 0.50 and 0.75 of link rate for 1 to 3 flits, 1.00 for 4 and 5 flits and 0.86, 0.78, 0.73 and 0.69 for 6 to 9 flits, against 0.5 for one flit and 0.9 for two and more. Up to four flits the lane loop sets the rate. A lane is granted at most every four cycles, and with two-request slots the slot never holds two ungranted requests when the allocator looks at it, so no two-request grant forms. From six flits the row buffer room loop sets it. A head waits for the room of the flits before it, and a flit on the row bus in cycle t frees room for a head on the row bus in cycle t + 5. Packets alternating between the two classes reach 0.498 for one flit, 0.92 for two and at least 0.90 for three to nine. The fix needs four-entry request slots with four outstanding requests per target, and a row buffer room return one cycle shorter or a deeper row buffer. |
+| mr_col misses its charge budget | make synth gives credit.cnt_shared[5] to credit.charge_valid a setup slack of -246.7 ps (10 charge outputs fail, total -1,952.9 ps). The counters arrive at 30 % of the period, and the stage 2 compare, eligibility, VC arbiter and charge OR take 717 ps against an output budget of 50 %. The path crosses from mr_col into the mr_tx counters with no flop between. Taken together, the mr_tx counter flop (113 ps), this logic (717 ps) and the mr_tx charge logic (730 ps) fit in the period before wires, but the path has not been timed across both units in one run. The fix, not made yet, is to compare the counters in stage 1 and clear the flag of a VC and pool charged in the previous cycle. |
+| mr_ibuf misses 425 MHz | make synth gives row.gnt[88] to u_store.u_side.rd_data[0] a setup slack of -105.6 ps. The grant arrives at 30 % of the period and goes through the dispatch choice straight into the read of the sideband RAM, a path that the same-cycle start of a chosen packet added. The grant leaves a tile flop, so the input budget is pessimistic, but the path has not been timed across the tile and mr_ibuf. |
+| Synthesis figures from two revisions | mr_rx, mr_tile_slots, mr_tile_switch, mr_col and mr_csr were synthesized before the denial, link-state and congestion changes of this release. mr_ibuf, mr_adapt, mr_vcsel, mr_route and mr_tx were synthesized again afterwards. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
-| mr_col misses its charge budget | credit.cnt_shared[5] to credit.charge_valid has a setup slack of -246.7 ps (10 charge outputs fail, total -1,952.9 ps). The counters arrive at 30 % of the period and the stage 2 compare, eligibility, VC arbiter and charge OR take 717 ps, against an output budget of 50 %. The fix, not made yet, is to compare the counters in stage 1 and clear the flag of a VC and pool charged in the previous cycle, which starts the path at mr_col flops (about 100 ps). Taken together, the mr_tx counter flop (113 ps), this logic (717 ps) and the mr_tx charge logic (730 ps) fit in the period before wires. |
-| Formal proofs are not in CI | make formal runs the SymbiYosys proofs of doc/architecture.rst section 10 in about two minutes, but make ci does not call it. |
+| Order check skips moved packets | A packet that moves to its alternate route may leave after younger packets of its input VC (doc/interface.rst section 10). The scoreboard cannot tell a moved packet from one routed Valiant at its head, so it does not check the order of a pair in which either packet leaves on a route that only Valiant allows. Ordered packets are always checked. |
+| Generate-loop history in assertions | Verilator 5.052 shares $past and \|=> between the instances of a generate loop. mr_cong_chk keeps its per-port history in flops for that reason, but the per-port $stable and \|=> properties of mr_top_chk have not been audited for it and may check less than they state. |
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
-| One-flit packets run below link rate | A single flow of one-flit packets gets about half the link, because a lane is granted at most every four cycles (three cycles of blackout). The input window turns over at about 0.8 packets per cycle. Two-flit packets reach full rate. |
-| COL_BUF_FLITS is not sized by measurement | The column buffers hold 12 flits. At TILE_DIM 2, doubling them raises uniform throughput by less than 0.01, so they do not limit it there. The uniform test must confirm this at full size once the grant cap is fixed. |
-| Single flow below link rate | top2-flow fails. One input to one output VC reaches 0.25, 0.50 and 0.75 of link rate for 1 to 3 flits, 1.00 for 4 and 5 flits and 0.86, 0.78, 0.73 and 0.69 for 6 to 9 flits, against 0.5 for one flit and 0.9 for two and more. Up to four flits the lane loop sets the rate. A lane is granted at most every four cycles, and with two-request slots the slot never holds two ungranted requests when the allocator looks at it, so no two-request grant forms. From six flits the row buffer room loop sets it. A head waits for the room of the flits before it, and a flit on the row bus in cycle t frees room for a head on the row bus in cycle t + 5. Packets alternating between the two classes reach 0.498 for one flit, 0.92 for two and at least 0.90 for three to nine. |
-| Six mutants survive | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. |
-| Missing tests | A hot spot with a late-starting input (review S3), and the top-level tests at TILE_DIM 4 and 8 are not in the test list. A full-size test does not fit in the test list because the full-size build alone takes about an hour. |
+| COL_BUF_FLITS is not sized at full size | The column buffers hold 12 flits. At TILE_DIM 2, doubling them raises uniform throughput by less than 0.01, so they do not limit it there. |
+| Six mutants survive, new units have none | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. mr_cong, mr_tx_metric, mr_col_load, mr_ibuf_free and the denial logic have no rows in the table yet. |
+| Missing tests | A hot spot with a late-starting input (review S3) and top-level tests at TILE_DIM 4 and 8 are not in the test list. A full-size test does not fit in it, because the full-size build alone takes about an hour. |
+| No layout or coverage | make pnr and the coverage target are not set up. |
 
 ## Layout
 
