@@ -37,8 +37,9 @@ yet says so, and the gap is also in the known-issues list of the README.
      - Requests of one input VC for one output and output VC leave in arrival
        order and are granted in slot order. Ages only decide between inputs
        and targets.
-     - top2-age-tie saturates ages to a tie. A test of an ordered pair
-       with saturated ages is not written yet.
+     - top2-age-tie saturates ages to a tie. top2-ordered-adaptive holds
+       two ordered flows at a starved output past age saturation and checks
+       their order.
    * - R3
      - One endpoint streams one-flit packets to one output VC. One
        outstanding request and a six-cycle loop give 17 % of link rate.
@@ -62,7 +63,9 @@ yet says so, and the gap is also in the known-issues list of the README.
      - major
      - Two distinct prefetched groups, the one equal to the destination is
        dropped, candidates carry their bank and are refilled before a swap.
-     - Not built yet. The Valiant selector is part of adaptive routing.
+     - unit-rx (draws never G nor the destination, distinct slots, bank tags
+       and refill around a swap). top2-valiant-draw (1, 2, 3, 4, 37 and 512
+       groups). top2-adaptive-swap (bank swaps with adaptive traffic).
    * - R6
      - An idle spare port never takes a swap, so the next table write waits
        on the AXI write channel for good.
@@ -103,8 +106,8 @@ yet says so, and the gap is also in the known-issues list of the README.
      - A cap on granted and unsent flits per output (register, default 27).
        The wait is measured from the packet becoming its input's oldest for
        that output.
-     - perf-hotspot in the testbench, not run because the full-size model
-       does not fit the machine (known issue).
+     - make perf-hotspot at full size: longest head wait 567 cycles against
+       640, measured before adaptive routing was merged (known issue).
    * - R11
      - A global port held at zero credits fills an input VC's window with
        packets bound to it, and nothing behind them can leave nonminimally.
@@ -130,8 +133,9 @@ yet says so, and the gap is also in the known-issues list of the README.
      - major
      - A second stage where timing needs it, with a one-cycle path for a
        lone requester. Registered eligibility. Latency recounted.
-     - Per-unit latency checks in unit-ibuf, unit-tile and unit-col.
-       perf-latency and synthesis timing are not run yet (known issue).
+     - Per-unit latency checks in unit-ibuf, unit-tile and unit-col. make
+       perf-latency (18 cycles, before the route pipeline grew to four
+       stages). make synth: mr_col and mr_ibuf miss 425 MHz (known issue).
    * - R14
      - With two single-port banks, one VC filling one bank halves the drain
        rate.
@@ -181,5 +185,5 @@ cases. They are entered here as they were settled in the design.
      - A request ages only while it is the first ungranted request of its
        slot, and a second request of a slot is granted together with the
        first only when no other input waits on that output VC.
-     - Not run. perf-hotspot needs the full-size model, and a
-       late-starting input is not yet part of it (known issue).
+     - Not covered. make perf-hotspot runs at full size, but a late-starting
+       input is not yet part of it (known issue).
