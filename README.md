@@ -187,12 +187,14 @@ The results of the last run are listed below. Area includes the macros.
 | mr_col | 312,835 | 42,735.2 | 55,065 | 0 | -246.7 | credit.cnt_shared[5] to credit.charge_valid |
 | mr_tx | 3,880 | 517.9 | 444 | 0 | 206.8 | credit.charge_flits[0] to pend_vc_q[0] |
 | mr_csr | 183,864 | 23,720.6 | 24,167 | 0 | 663.5 | rst_n to s_axi_bvalid |
+| mr_cong | 36,880 | 3,086.2 | 1,124 | 0 | 524.6 | cong[2].metric[6] to col_field_q[0][9] |
 
 Each unit except mr_csr and mr_cong is placed 64 times in the core. From the
 table, the core comes to about 8.6 mm2 of cells and macros, with 2,560
 macros (the group tables, and the flit, sideband, link, free list,
 descriptor and wait RAMs of mr_ibuf). Placement, buffering and wires are not
-in these figures.
+in these figures. Yosys merges the identical row banks of mr_cong into one
+bank, so its flop count is that of one column stage and one row bank.
 
 The lone-start path of mr_tile_switch, from a row buffer's state through the
 lone check and the start length into room_q, is its slowest path between
