@@ -100,9 +100,12 @@ holds the unit testbenches of mr_rx (with the route pipeline), mr_ibuf,
 mr_tile, mr_col (with mr_tx) and mr_csr, the reference model self-test, the
 top-level tests at TILE_DIM 2, the SymbiYosys proofs (`make formal`,
 doc/architecture.rst section 10) and the mutant check. `.ci/run` installs
-what is missing and runs the same command. `make model` runs the Murphi
-models with rumur, and `make synth` runs the unit synthesis below. Neither is
-part of CI.
+what is missing and runs the same command. A full `.ci/run` in a fresh clone
+with an empty HOME took 43 minutes on the 8-core development machine, beside
+a full-size build, and ended with 44 passed, 0 failed and the 2 known
+failures of dv/known_failures.txt. `make model` runs the Murphi models with
+rumur, and `make synth` runs the unit synthesis below. Neither is part of
+CI.
 
 The top-level testbench is built by `bash dv/tb/build.sh DIM`. At every size
 the tile is verilated once as a hierarchical block (dv/tb/hier.vlt) and shared
