@@ -239,6 +239,13 @@ the VC's reserve when its counter covers all of the granted flits, otherwise
 the shared pool. A grant is issued only while the granted and unsent flits of
 the output plus the new grant do not exceed the cap register (never below 18).
 
+GNT_CAP resets to 54 flits, six maximum packets, rather than the three of the
+first plan. With 27 the full-size uniform test accepted 0.842 of port
+capacity against the required 0.90, because a cap of about five packets of
+the mean length starves an output while its granted packets wait on their row
+buses. The longer cap adds at most 27 flits to the hot-spot wait of review
+R10, which the hot-spot test measures.
+
 After a grant, mr_col ignores that tile's lane for that VC until the lane
 reflects the grant (section 2.4), so no request is granted twice.
 

@@ -446,7 +446,7 @@ Offset   Name             Acc   Reset     Fields
 0x0004   BUILD            RO    -         7:0 TILE_DIM, 15:8 NUM_PORTS
 0x0010   SWITCH_ID        RW    0         8:0 group G, 20:16 switch W
 0x0014   GROUP_COUNT      RW    1         9:0 number of groups, 1 to 512
-0x0018   GNT_CAP          RW    1b        9:0 granted and unsent flits per
+0x0018   GNT_CAP          RW    36        9:0 granted and unsent flits per
                                           output, values below 18 act as 18
 0x001C   RX_TIMEOUT       RW    400       15:0 mid-packet timeout in cycles,
                                           0 turns it off

@@ -86,7 +86,7 @@ module mr_csr
   localparam int LOG_COUNT_BITS = 5;
   localparam int LOG_LOST_BITS = 16;
   localparam logic [GCOUNT_BITS-1:0] GROUP_COUNT_RST = 10'd1;
-  localparam logic [CREDIT_BITS-1:0] GNT_CAP_RST = 10'd27;
+  localparam logic [CREDIT_BITS-1:0] GNT_CAP_RST = 10'd54;
   localparam logic [CREDIT_BITS-1:0] GNT_CAP_MIN = 10'd18;
   localparam logic [15:0] RX_TIMEOUT_RST = 16'h0400;
   localparam logic [SLOT_BITS-1:0] RESERVE_RST = 9'd16;

@@ -45,7 +45,7 @@ void test_regs(Harness& h) {
   expect_read(h, reg::kBuild, uint32_t(h.tile) | (uint32_t(P) << 8));
   expect_read(h, reg::kSwitchId, 0);
   expect_read(h, reg::kGroupCount, 1);
-  expect_read(h, reg::kGntCap, 0x1b);
+  expect_read(h, reg::kGntCap, MR_RST_GNT_CAP);
   expect_read(h, reg::kRxTimeout, 0x400);
   expect_read(h, reg::kBankCtrl, 0, 1);
   expect_read(h, reg::kTblAddr, 0);

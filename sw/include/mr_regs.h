@@ -71,7 +71,7 @@
 #define MR_RST_ID                       0x4D520001u
 #define MR_RST_SWITCH_ID                0x00000000u
 #define MR_RST_GROUP_COUNT              0x00000001u
-#define MR_RST_GNT_CAP                  0x0000001Bu
+#define MR_RST_GNT_CAP                  0x00000036u
 #define MR_RST_RX_TIMEOUT               0x00000400u
 #define MR_RST_BANK_CTRL                0x00000000u
 #define MR_RST_TBL_ADDR                 0x00000000u

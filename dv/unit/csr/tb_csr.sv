@@ -485,7 +485,7 @@ module tb_csr;
     expect_read(A_BUILD, {16'b0, 8'(NUM_PORTS), 8'(TILE_DIM)});
     expect_read(A_SWITCH_ID, 32'h0);
     expect_read(A_GROUP_COUNT, 32'h1);
-    expect_read(A_GNT_CAP, 32'h1b);
+    expect_read(A_GNT_CAP, 32'h36);
     expect_read(A_RX_TIMEOUT, 32'h400);
     // the fake route units sit on bank 0, so the done bit is set
     expect_read(A_BANK_CTRL, 32'h100);
@@ -505,7 +505,7 @@ module tb_csr;
       expect_read(port_addr(p, P_CREDIT), 32'h0180_0010);
       check(cfg_reserve[p] == 9'd16 && cfg_shared[p] == 10'd384, $sformatf(
             "port %0d credit outputs after reset", p));
-      check(cfg_gnt_cap[p] == 10'd27 && cfg_timeout[p] == 16'h400 && cfg_gcount[p] == 10'd1,
+      check(cfg_gnt_cap[p] == 10'd54 && cfg_timeout[p] == 16'h400 && cfg_gcount[p] == 10'd1,
             $sformatf("port %0d cap, timeout, group count after reset", p));
       check(cfg_group[p] == '0 && cfg_switch[p] == '0 && cfg_roles[p] == '0 && cfg_mask[p] == '0,
             $sformatf("port %0d identity after reset", p));
@@ -638,7 +638,7 @@ module tb_csr;
       check(cfg_gnt_cap[0] == ((value_list[i][9:0] < 18) ? 10'd18 : value_list[i][9:0]), $sformatf(
             "gnt_cap output %0d for %0d", cfg_gnt_cap[0], value_list[i][9:0]));
     end
-    write_ok(A_GNT_CAP, 32'h1b);
+    write_ok(A_GNT_CAP, 32'h36);
 
     // bank select and done bit
     write_ok(A_BANK_CTRL, 32'hFFFF_FFFE);
