@@ -107,7 +107,7 @@ yet says so, and the gap is also in the known-issues list of the README.
        The wait is measured from the packet becoming its input's oldest for
        that output.
      - make perf-hotspot at full size: longest head wait 567 cycles against
-       640, measured before adaptive routing was merged (known issue).
+       640, with GNT_CAP at 54.
    * - R11
      - A global port held at zero credits fills an input VC's window with
        packets bound to it, and nothing behind them can leave nonminimally.
@@ -117,7 +117,9 @@ yet says so, and the gap is also in the known-issues list of the README.
      - unit-ibuf (cancels at the timeout, denials, the move to the
        alternate and the strobes), unit-tile (cancels around grants),
        mr_ibuf_deny_chk and mr_tile_deny_chk in every top-level test, where
-       REROUTE_TIMEOUT is 64 after reset.
+       REROUTE_TIMEOUT is 64 after reset. top2-ordered-adaptive (19
+       unordered packets move off a starved port). make perf-adaptive at
+       full size (100 % of new packets nonminimal within 100 cycles).
    * - R12
      - The metric is counted from a register and needs a multiply, so inputs
        see it six cycles late.
@@ -134,8 +136,8 @@ yet says so, and the gap is also in the known-issues list of the README.
      - A second stage where timing needs it, with a one-cycle path for a
        lone requester. Registered eligibility. Latency recounted.
      - Per-unit latency checks in unit-ibuf, unit-tile and unit-col. make
-       perf-latency (18 cycles, before the route pipeline grew to four
-       stages). make synth: mr_col and mr_ibuf miss 425 MHz (known issue).
+       perf-latency (19 cycles at full size). make synth: mr_col and mr_ibuf
+       miss 425 MHz (known issue).
    * - R14
      - With two single-port banks, one VC filling one bank halves the drain
        rate.
