@@ -22,9 +22,10 @@ module mr_cong_chk
   // event that changed a term.
   localparam int COPY_LAG = 2;
 
-  // The history of every value checked per port is kept in flops, because
-  // the simulator (Verilator 5.052) shares $past and |=> between the
-  // instances of a generate loop.
+  // The history of every value checked per port is kept in flops. Verilator
+  // 5.052 gives every copy of a generate block the history of the first
+  // copy for a $past, $stable or |=> operand that reads the same in every
+  // copy, as the local signals of g_port do.
   localparam int GAP_BITS = TIMEOUT_BITS + 1;
   localparam logic [GAP_BITS-1:0] GAP_MAX = '1;
 

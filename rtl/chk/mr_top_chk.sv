@@ -25,6 +25,7 @@ module mr_top_chk
   localparam int NUM_TAGS = 1 << TAG_BITS;
   localparam int UP_BITS = 2;
   localparam logic [UP_BITS-1:0] UP_SETTLE = 2'd3;
+  localparam int OUT_BITS = FLIT_WIDTH + VC_BITS + 4;
 
   // --------------------------------------------------------------------------
   // Reset
@@ -36,35 +37,40 @@ module mr_top_chk
   assert property (@(posedge clk) !rst_n |-> !(|out_valid) && !(|out_cr_valid));
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    logic               fire;
-    logic               open_q;
-    logic [VC_BITS-1:0] vc_q;
-    logic               pool_q;
-    logic [UP_BITS-1:0] up_q;
+    logic                fire;
+    logic                open_q;
+    logic [ VC_BITS-1:0] vc_q;
+    logic                pool_q;
+    logic [ UP_BITS-1:0] up_q;
+    logic                reset_up_q;
+    logic                stall_q;
+    logic [OUT_BITS-1:0] out_word;
+    logic [OUT_BITS-1:0] out_word_q;
 
     // ------------------------------------------------------------------------
     // Link
     // ------------------------------------------------------------------------
+    // Each port keeps its previous cycle in flops rather than in $past,
+    // $stable or |=>. Verilator 5.052 gives every copy of a generate block
+    // the history of the first copy for such an operand when it reads the
+    // same in every copy, as a local signal like fire does.
+    assign out_word = {out_data[p], out_vc[p], out_head[p], out_tail[p], out_err[p], out_pool[p]};
+
+    always_ff @(posedge clk) begin
+      reset_up_q <= rst_n && link_reset[p] && link_up[p];
+      stall_q    <= rst_n && out_valid[p] && !out_ready[p];
+      out_word_q <= out_word;
+    end
+
     // link_reset only falls after link_up has been seen low
     a_link_reset_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        link_reset[p] && link_up[p] |=> link_reset[p]);
+    assert property (@(posedge clk) disable iff (!rst_n) reset_up_q |-> link_reset[p])
+    else $error("%m: link_reset of port %0d fell while link_up was high", p);
 
     a_out_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        out_valid[p] && !out_ready[p] |=> out_valid[p] && $stable(
-        out_data[p]
-    ) && $stable(
-        out_vc[p]
-    ) && $stable(
-        out_head[p]
-    ) && $stable(
-        out_tail[p]
-    ) && $stable(
-        out_err[p]
-    ) && $stable(
-        out_pool[p]
-    ));
+        stall_q |-> out_valid[p] && (out_word == out_word_q))
+    else $error("%m: output flit of port %0d changed while stalled", p);
 
     // ------------------------------------------------------------------------
     // Output framing

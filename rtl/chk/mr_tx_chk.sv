@@ -59,8 +59,13 @@ module mr_tx_chk
   // Counters
   // --------------------------------------------------------------------------
   logic [CREDIT_BITS-1:0] charge_count;
+  logic                   down_q;
 
   assign charge_count = (charge_pool == POOL_RESERVE) ? cnt_res[charge_vc] : cnt_shared;
+
+  always_ff @(posedge clk) begin
+    down_q <= rst_n && !port_up_next;
+  end
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -73,7 +78,7 @@ module mr_tx_chk
     else $error("%m: VC %0d reserve counter past the limit", v);
 
     a_res_down :
-    assert property (@(posedge clk) disable iff (!rst_n) !port_up_next |=> cnt_res[v] == '0)
+    assert property (@(posedge clk) disable iff (!rst_n) down_q |-> cnt_res[v] == '0)
     else $error("%m: VC %0d reserve counter not held at zero", v);
   end
 
@@ -82,7 +87,7 @@ module mr_tx_chk
   else $error("%m: shared counter past the limit");
 
   a_shared_down :
-  assert property (@(posedge clk) disable iff (!rst_n) !port_up_next |=> cnt_shared == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) down_q |-> cnt_shared == '0)
   else $error("%m: shared counter not held at zero");
 
   // --------------------------------------------------------------------------
@@ -123,8 +128,9 @@ module mr_tx_chk
 
   assign over = (res_over != '0) || shared_over;
 
-  // Previous values in flops, because $past of an array element in a
-  // generate loop is shared between its instances in Verilator 5.052.
+  // Previous values in flops. Verilator 5.052 shares the history of a $past
+  // or |=> operand between the copies of a generate block whenever the
+  // operand reads the same in every copy.
   logic [CREDIT_BITS-1:0] res_expect_q    [NUM_VCS];
   logic [    NUM_VCS-1:0] res_over_q;
   logic [CREDIT_BITS-1:0] shared_expect_q;
