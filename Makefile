@@ -28,7 +28,8 @@ ARGS       ?=
 
 rtl_list = $(if $(filter 8,$(1)),rtl/mr_rtl.f,rtl/mr_td$(1).f)
 
-.PHONY: lint elab test model formal synth ci clean perf-latency perf-uniform perf-hotspot perf-adaptive
+.PHONY: lint elab test model formal synth ci clean perf-latency perf-uniform perf-hotspot perf-adaptive \
+        perf-hotspot-late
 
 # ----------------------------------------------------------------------------
 # Checks
@@ -124,3 +125,7 @@ clean:
 
 perf-latency perf-uniform perf-hotspot perf-adaptive:
 	@bash dv/tb/run.sh 8 $@ 1
+
+# same hot spot, last input held back for 5,000 cycles
+perf-hotspot-late:
+	@bash dv/tb/run.sh 8 hotspot-late 1

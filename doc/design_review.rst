@@ -187,5 +187,9 @@ cases. They are entered here as they were settled in the design.
      - A request ages only while it is the first ungranted request of its
        slot, and a second request of a slot is granted together with the
        first only when no other input waits on that output VC.
-     - Not covered. make perf-hotspot runs at full size, but a late-starting
-       input is not yet part of it (known issue).
+     - hotspot-late, in which the last input joins a hot spot after 5,000
+       cycles. top2-hotspot-late passes (first head of the late input 95
+       cycles against a bound of 100), but at TILE_DIM 2 it cannot tell these
+       ages from ages that start at window entry. At TILE_DIM 4 it fails
+       (257 cycles against 208, known issue). make perf-hotspot-late, the
+       full-size run against 640 cycles, has not been run.

@@ -3,6 +3,7 @@
 // ============================================================================
 #include <algorithm>
 #include <deque>
+#include <string>
 
 #include "test_lib.h"
 
@@ -200,6 +201,160 @@ void test_perf_hotspot(Harness& h) {
                          (unsigned long long)worst);
   h.watchdog = 100000;
   h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Hot spot with a late input
+// ----------------------------------------------------------------------------
+void test_hotspot_late(Harness& h) {
+  config_flat(h);
+  h.start();
+  int P = h.P;
+  const int hot = 0;
+  const int late = P - 1;
+  const int senders = P - 1;
+  const uint64_t round = uint64_t(kMaxPktFlits) * uint64_t(senders);
+  const uint64_t late_start = 5000;
+  const uint64_t late_run = std::max<uint64_t>(4000, 16 * round);
+
+  // Wait bound. Once a request reaches the allocator, at most GNT_CAP flits
+  // are granted and unsent, and every other sender gets at most one more
+  // grant ahead of it, because the request is older than every request that
+  // became the first ungranted of its slot later. At one flit per cycle that
+  // takes 9 (senders - 1) + GNT_CAP cycles. The requirement of 640 cycles at
+  // 63 senders and a cap of 54 leaves 28 cycles for the way of the request to
+  // the allocator and of the head to the output (19 at zero load), and that
+  // share does not depend on the array size. Ages saturate only after 1023
+  // cycles, above every bound here, so no saturated tie adds a grant.
+  uint32_t cap = std::max<uint32_t>(h.read_ok(reg::kGntCap) & 0x3ff, 18);
+  const uint64_t path = 640 - 9 * 62 - 54;
+  const uint64_t bound =
+      std::min<uint64_t>(640, uint64_t(kMaxPktFlits) * uint64_t(senders - 1) + cap + path);
+
+  struct Wait {
+    uint32_t id;
+    uint64_t start;
+  };
+  struct Stats {
+    uint64_t worst = 0;
+    uint32_t worst_id = 0;
+    uint64_t sum = 0;
+    uint64_t count = 0;
+  };
+  std::vector<std::deque<Wait>> waiting;
+  std::vector<Stats> stats;
+  waiting.resize(size_t(P));
+  stats.resize(size_t(P));
+  uint64_t t_late = 0;
+  uint32_t late_first = 0;
+  uint64_t late_first_wait = 0;
+  bool late_first_done = false;
+  int ahead_of_late = 0;
+  std::vector<int> ahead_by_input(size_t(P), 0);
+  int over = 0;
+
+  // arrivals
+  for (int i = 0; i < P; ++i) {
+    if (i == hot) continue;
+    h.tx[i].on_head = [&, i](const TxPacket& p) {
+      auto& w = waiting[size_t(i)];
+      w.push_back({p.id, h.cycle});
+      if (i != late || late_first) return;
+      late_first = p.id;
+      debug("hot spot: first packet %u of the late input arrives", p.id);
+      for (int j = 0; j < P; ++j)
+        if (j != hot && j != late && waiting[size_t(j)].empty())
+          error("hot spot: input %d has no head waiting when the late input starts", j);
+    };
+  }
+
+  // head out of the hot output
+  h.sb.on_head_out = [&](const Expect& e, int port) {
+    if (port != hot) return;
+    auto& w = waiting[size_t(e.in_port)];
+    if (w.empty() || w.front().id != e.id) {
+      error("hot spot: packet %u of input %d leaves out of its input's order", e.id, e.in_port);
+      return;
+    }
+    uint64_t wait = h.cycle - w.front().start;
+    w.pop_front();
+    if (!w.empty()) w.front().start = h.cycle;
+    debug("hot spot: packet %u of input %d out after %llu cycles", e.id, e.in_port,
+          (unsigned long long)wait);
+
+    Stats& s = stats[size_t(e.in_port)];
+    s.sum += wait;
+    ++s.count;
+    if (wait > s.worst) {
+      s.worst = wait;
+      s.worst_id = e.id;
+    }
+    if (wait > bound && ++over <= 10)
+      error("hot spot: packet %u of input %d waited %llu cycles, bound %llu", e.id, e.in_port,
+            (unsigned long long)wait, (unsigned long long)bound);
+
+    if (e.in_port == late && e.id == late_first) {
+      late_first_wait = wait;
+      late_first_done = true;
+    } else if (late_first && !late_first_done && e.in_port != late) {
+      ++ahead_of_late;
+      ++ahead_by_input[size_t(e.in_port)];
+    }
+  };
+
+  // traffic
+  bool running = true;
+  h.hooks.push_back([&] {
+    if (!running) return;
+    for (int p = 0; p < P; ++p) {
+      if (p == hot || (p == late && h.cycle < t_late)) continue;
+      if (h.tx[p].queued() < 3) h.send(p, flat_packet(h, p, hot, 0, 8));
+    }
+  });
+  t_late = h.cycle + late_start;
+  h.run(late_start + late_run);
+  running = false;
+  h.watchdog = 100000;
+  h.finish();
+  h.sb.on_head_out = nullptr;
+
+  // results
+  uint64_t worst = 0;
+  int worst_in = -1;
+  for (int i = 0; i < P; ++i) {
+    if (i == hot) continue;
+    const Stats& s = stats[size_t(i)];
+    double mean = s.count ? double(s.sum) / double(s.count) : 0.0;
+    info("input %d%s: longest head wait %llu cycles (packet %u), mean %.1f over %llu packets", i,
+         i == late ? " (late)" : "", (unsigned long long)s.worst, s.worst_id, mean,
+         (unsigned long long)s.count);
+    if (s.count == 0) error("hot spot: no packet of input %d measured", i);
+    if (!waiting[size_t(i)].empty())
+      error("hot spot: %zu heads of input %d never left", waiting[size_t(i)].size(), i);
+    if (i != late && s.worst > worst) {
+      worst = s.worst;
+      worst_in = i;
+    }
+  }
+  std::string ahead;
+  for (int i = 0; i < P; ++i)
+    if (ahead_by_input[size_t(i)])
+      ahead += " " + std::to_string(i) + "x" + std::to_string(ahead_by_input[size_t(i)]);
+  info("heads ahead of the first packet of the late input, by input:%s", ahead.c_str());
+  const Stats& ls = stats[size_t(late)];
+  fprintf(stdout,
+          "hotspot-late: %d to 1, 9-flit packets, GNT_CAP %u, input %d from cycle %llu: first "
+          "packet waited %llu cycles behind %d heads of other inputs, longest %llu; others "
+          "longest %llu (input %d); bound %llu, %d heads above it\n",
+          senders, cap, late, (unsigned long long)t_late, (unsigned long long)late_first_wait,
+          ahead_of_late, (unsigned long long)ls.worst, (unsigned long long)worst, worst_in,
+          (unsigned long long)bound, over);
+  if (!late_first_done) error("hot spot: the first packet of the late input never left");
+  if (late_first_wait > bound)
+    error("hot spot: the first packet of the late input waited %llu cycles, bound %llu",
+          (unsigned long long)late_first_wait, (unsigned long long)bound);
+  if (late_first_done && ahead_of_late == 0)
+    error("hot spot: the first packet of the late input waited behind no other input");
 }
 
 }  // namespace tb

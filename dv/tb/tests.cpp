@@ -34,6 +34,7 @@ void test_perf_latency(Harness& h);
 void test_perf_uniform(Harness& h);
 void test_perf_hotspot(Harness& h);
 void test_perf_adaptive(Harness& h);
+void test_hotspot_late(Harness& h);
 void test_regs_adapt(Harness& h);
 void test_valiant_draw(Harness& h);
 void test_adaptive_idle(Harness& h);
@@ -75,6 +76,7 @@ const Entry kTests[] = {
     {"perf-uniform", test_perf_uniform},
     {"perf-hotspot", test_perf_hotspot},
     {"perf-adaptive", test_perf_adaptive},
+    {"hotspot-late", test_hotspot_late},
     {"regs-adapt", test_regs_adapt},
     {"valiant-draw", test_valiant_draw},
     {"adaptive-idle", test_adaptive_idle},

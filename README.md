@@ -151,6 +151,24 @@ the last column.
 The zero-load budget of doc/architecture.rst sums to 19 cycles against the
 requirement of 24.
 
+`make perf-hotspot-late` runs the hot spot of `make perf-hotspot` with the
+last input held back for 5,000 cycles, after which it sends 9-flit packets to
+the hot output as well. Every head, and the first head of the late input on
+its own, must leave within 9 cycles per other sender plus GNT_CAP plus 28,
+which is 640 cycles at full size. The full-size figure has not been measured
+yet. The same test runs as hotspot-late at the reduced sizes, where seed 1
+gave the results below.
+
+| Build | Senders | Bound | Late input, first head | Late input, longest | Other inputs, longest | Result |
+|---|---|---|---|---|---|---|
+| TILE_DIM 2 (top2-hotspot-late) | 3 | 100 cycles | 95 cycles, behind 10 heads | 95 cycles | 46 cycles | pass |
+| TILE_DIM 4 | 15 | 208 cycles | 257 cycles, behind 28 heads | 257 cycles | 198 cycles | fail (known issue) |
+
+At TILE_DIM 2 the test cannot tell the fixed ages of review S3 from ages
+that start at window entry. The four-packet windows of the two other senders
+hold no more packets than GNT_CAP and one packet per sender, so both give
+about the same wait there.
+
 ## Synthesis
 
 `make synth` synthesizes every unit alone at full size (TILE_DIM 8) with the
@@ -224,7 +242,8 @@ and in dv/known_failures.txt.
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
 | Six mutants survive, new units have none | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. mr_cong, mr_tx_metric, mr_col_load, mr_ibuf_free and the denial logic have no rows in the table yet. |
-| Missing tests | A hot spot with a late-starting input (review S3) and top-level tests at TILE_DIM 4 and 8 are not in the test list. A full-size test does not fit in it, because the full-size build alone takes about an hour. |
+| Late input passed by younger requests | hotspot-late fails at TILE_DIM 4 with seeds 1 to 3, which give the same figures. Inputs 1 to 14 send 9-flit packets to output 0 from the start and input 15 joins after 5,000 cycles. Its first head should leave behind the GNT_CAP flits already granted and one packet of each other input, about 22 heads, within 208 cycles. It leaves after 257 cycles behind 28 heads, and its second head waits 234 cycles. Inputs 12 to 14, which share its tile, send one, one and two packets ahead of it, but every input of tile rows 0 to 2 sends two or three. Inputs 6 and 10 send a packet ahead of it whose predecessor left output 0 more than 130 cycles after the late head arrived, so the late request appears to lose at the allocator to requests of other tiles that are younger by the rule of doc/architecture.rst section 5. The full-size run has not shown yet how far this goes past 640 cycles. |
+| Missing tests | The hot spot with a late-starting input (review S3) is in the test list only at TILE_DIM 2 (top2-hotspot-late), where it cannot tell the ages of review S3 from the fixed ones. hotspot-late was run once at TILE_DIM 4, and make perf-hotspot-late has not been run at full size. Other top-level tests at TILE_DIM 4 and 8 are not in the test list either. A full-size test does not fit in it, because the full-size build alone takes about an hour. |
 | No layout or coverage | make pnr and the coverage target are not set up. |
 
 ## Layout
