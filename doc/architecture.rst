@@ -276,6 +276,16 @@ A chosen packet waits in a two-entry queue only while the read engine is
 busy. Room returned in cycle t lets a packet that waited for it start in
 cycle t + 1, and its head is on the row bus in cycle t + 3.
 
+A grant that arrives while the read engine is idle, the queue is empty and
+no other packet of the input is granted bypasses the dispatch choice (fast
+start). In its arrival cycle the grant only writes registers. The window
+takes the packet out and reserves its row buffer room, and the packet is
+written to the queue. The read engine starts it in the next cycle, so a
+grant seen in cycle g puts the head on the row bus in cycle g + 3. The grant
+never drives a RAM read address, because it arrives at 30 % of the period
+and the window lookup and the sideband RAM read do not fit behind it. A drop
+chosen in the cycle of a fast start is read first.
+
 3.5 Denial
 ----------
 
@@ -386,11 +396,11 @@ mr_ibuf result to request                             2
 mr_tile request to lane                               2
 mr_col lane to grant                                  2
 mr_tile grant to input                                1
-mr_ibuf grant to first flit on the row bus            2
+mr_ibuf grant to first flit on the row bus            3
 mr_tile row buffer to column channel                  2
 mr_col column buffer to mr_out_if                     2
 mr_tx output register                                 1
-Total                                                 19
+Total                                                 20
 ====================================================  ======
 
 The requirement is 24 cycles. Each arbiter that cannot close a full age

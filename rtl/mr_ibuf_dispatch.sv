@@ -20,7 +20,7 @@ module mr_ibuf_dispatch
     input logic      [ AGE_BITS-1:0] sel_age,
     input logic                      sel_down,
 
-    // packet started at once by a grant
+    // packet granted while the read engine is idle
     input logic                      fast_valid,
     input logic      [SLOT_BITS-1:0] fast_slot,
     input logic      [ LEN_BITS-1:0] fast_length,
@@ -93,6 +93,9 @@ module mr_ibuf_dispatch
   // --------------------------------------------------------------------------
   // Two chosen packets wait here, so the choice of the next packet overlaps
   // the last flits of the current one. Their room is already reserved.
+  // A packet granted while the engine is idle is written here as well and
+  // starts in the next cycle. The grant arrives late in the cycle, and a
+  // start in that cycle put it on the read address of the sideband RAM.
   localparam int QUEUE_DEPTH = 2;
 
   pkt_t       queue_q       [QUEUE_DEPTH];
@@ -153,6 +156,7 @@ module mr_ibuf_dispatch
   logic                  start_queue;
   logic                  start_sel;
   logic                  queue_push;
+  pkt_t                  queue_in;
   logic                  start;
   pkt_t                  start_pkt;
   logic                  start_drop;
@@ -174,33 +178,28 @@ module mr_ibuf_dispatch
 
   assign can_start     = !active_q || end_seen;
   // A packet chosen while the queue is empty and the engine is free starts
-  // at once. This takes a cycle off the row buffer room loop.
+  // at once. This takes a cycle off the row buffer room loop. A drop chosen
+  // in the cycle of a fast start goes first, because the fast packet waits
+  // in the queue anyway.
   assign start_queue   = can_start && (queue_count_q != '0);
-  assign start_sel     = can_start && (queue_count_q == '0) && sel_push && !fast_valid;
-  assign start         = start_queue || start_sel || (can_start && fast_valid);
-  assign queue_push    = sel_push && !start_sel;
+  assign start_sel     = can_start && (queue_count_q == '0) && sel_push;
+  assign start         = start_queue || start_sel;
+  assign queue_push    = fast_valid || (sel_push && !start_sel);
+  assign queue_in      = fast_valid ? fast_pkt : sel_pkt;
+  assign start_pkt     = start_queue ? queue_q[queue_rd_q] : sel_pkt;
 
-  always_comb begin
-    start_pkt = fast_pkt;
-    if (start_queue) begin
-      start_pkt = queue_q[queue_rd_q];
-    end else if (start_sel) begin
-      start_pkt = sel_pkt;
-    end
-  end
+  assign start_drop    = is_drop(start_pkt.down, start_pkt.route.drop);
 
-  assign start_drop  = is_drop(start_pkt.down, start_pkt.route.drop);
+  assign look_valid    = start || (active_q && !end_seen);
+  assign look_new      = start || link_seen;
+  assign look_slot     = start ? start_pkt.slot : (link_seen ? link_next : slot_q);
+  assign look_vc       = start ? start_pkt.route.in_vc : cur_q.route.in_vc;
 
-  assign look_valid  = start || (active_q && !end_seen);
-  assign look_new    = start || link_seen;
-  assign look_slot   = start ? start_pkt.slot : (link_seen ? link_next : slot_q);
-  assign look_vc     = start ? start_pkt.route.in_vc : cur_q.route.in_vc;
-
-  assign rd_en       = (link_seen && !cur_drop) || (start && !start_drop);
-  assign engine_idle = !active_q;
+  assign rd_en         = (link_seen && !cur_drop) || (start && !start_drop);
+  assign engine_idle   = !active_q;
 
   // remain_q counts the reserved row buffer flits not yet sent
-  assign unused_room = remain_q - FLITS_BITS'(extra);
+  assign unused_room   = remain_q - FLITS_BITS'(extra);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -251,7 +250,7 @@ module mr_ibuf_dispatch
         end
       end
       if (queue_push) begin
-        queue_q[queue_wr_q] <= sel_pkt;
+        queue_q[queue_wr_q] <= queue_in;
         queue_wr_q          <= !queue_wr_q;
       end
       if (start_queue) begin

@@ -88,6 +88,12 @@ module mr_ibuf_chk
     input logic [FLITS_BITS-1:0] engine_remain,
     input logic                  engine_link,
     input logic                  engine_drop,
+    input logic                  engine_idle,
+    input logic                  queue_empty,
+    input logic                  fast_valid,
+    input logic                  sel_push,
+    input logic                  start_sel,
+    input logic                  start_queue,
 
     // row interface
     input logic                      req_valid,
@@ -490,6 +496,21 @@ module mr_ibuf_chk
       engine_link && !engine_drop |-> engine_remain != '0)
   else $error("%m: packet longer than its head length");
 
+  // --------------------------------------------------------------------------
+  // Fast start
+  // --------------------------------------------------------------------------
+  a_fast_engine_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_valid |-> engine_idle && queue_empty)
+  else $error("%m: fast start while the read engine is busy or the queue holds a packet");
+
+  a_fast_one_push :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_valid |-> !sel_push || start_sel)
+  else $error("%m: fast start and a chosen packet pushed in one cycle");
+
+  a_fast_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_valid && !start_sel |=> start_queue)
+  else $error("%m: fast start did not leave the queue in the next cycle");
+
 endmodule
 
 bind mr_ibuf mr_ibuf_chk u_chk (
@@ -553,6 +574,12 @@ bind mr_ibuf mr_ibuf_chk u_chk (
     .engine_remain   (u_dispatch.remain_q),
     .engine_link     (u_dispatch.link_seen),
     .engine_drop     (u_dispatch.cur_drop),
+    .engine_idle     (u_dispatch.engine_idle),
+    .queue_empty     (u_dispatch.queue_empty),
+    .fast_valid      (u_dispatch.fast_valid),
+    .sel_push        (u_dispatch.sel_push),
+    .start_sel       (u_dispatch.start_sel),
+    .start_queue     (u_dispatch.start_queue),
     .req_valid       (req_valid),
     .req_out_port    (req.out_port),
     .req_out_vc      (req.out_vc),

@@ -160,6 +160,7 @@ module tb_ibuf;
   int ev_expect          [         16] [NUM_VCS];
   int cov_fill;
   int cov_fast;
+  int cov_fast_drop;
   int cov_two;
   int cov_gdrop;
   int cov_rdrop;
@@ -949,6 +950,7 @@ module tb_ibuf;
 
       if (dut.u_route.fill_valid_q) cov_fill++;
       if (dut.u_window.fast_valid) cov_fast++;
+      if (dut.u_window.fast_valid && dut.u_dispatch.start_sel) cov_fast_drop++;
       if (dut.u_dispatch.queue_count_q == 2'd2) cov_queue_full++;
       if (dut.u_store.u_free.pop) cov_reuse++;
       if (dut.u_dispatch.link_seen && dut.u_dispatch.link_next != dut.u_dispatch.slot_q + 1'b1)
@@ -1090,7 +1092,7 @@ module tb_ibuf;
         "tb_ibuf: zero load: route result to request %0d cycles, grant to first flit %0d cycles",
         lat_route_req, lat_grant_flit);
     if (lat_route_req > 2) $fatal(1, "tb_ibuf: route result to request over 2 cycles");
-    if (lat_grant_flit > 2) $fatal(1, "tb_ibuf: grant to first flit over 2 cycles");
+    if (lat_grant_flit > 3) $fatal(1, "tb_ibuf: grant to first flit over 3 cycles");
   endtask
 
   // Three packets to one row buffer with the drain held. The first ends
@@ -1371,6 +1373,28 @@ module tb_ibuf;
     if (gap_max > 4) $fatal(1, "tb_ibuf: room loop gap of %0d cycles", gap_max);
   endtask
 
+  // Pairs of packets to two tile columns with half of the grants drops. A
+  // drop granted one cycle ahead of the other packet starts at once, and
+  // the fast start of the other packet must wait in the queue behind it.
+  task automatic phase_fast_drop(input int rounds);
+    int hits;
+    settings(0, 1, 3, 0, 50, 100);
+    grant_en = 1'b1;
+    drain_en = 1'b1;
+    hits     = cov_fast_drop;
+    for (int n = 0; n < rounds; n++) begin
+      int len;
+      len = urand(0, MAX_PKT_FLITS - 1);
+      void'(add_pkt(0, len, len + 1, KIND_NORMAL, 0, 0, urand(0, NUM_VCS - 1)));
+      len = urand(0, MAX_PKT_FLITS - 1);
+      void'(add_pkt(1, len, len + 1, KIND_NORMAL, 0, 1, urand(0, NUM_VCS - 1)));
+      wait_quiet("fast start behind a drop", 500);
+    end
+    hits = cov_fast_drop - hits;
+    $display("tb_ibuf: fast start behind a drop: %0d of %0d packet pairs", hits, rounds);
+    if (hits == 0) $fatal(1, "tb_ibuf: no fast start met a drop");
+  endtask
+
   // Short truncated packets on every VC at full intake rate, so truncations
   // wait for the link RAM port and meet the read engine at every point.
   task automatic phase_trunc_storm(input int count);
@@ -1453,6 +1477,7 @@ module tb_ibuf;
     verbose             = $test$plusargs("verbose");
     cov_fill            = 0;
     cov_fast            = 0;
+    cov_fast_drop       = 0;
     cov_two             = 0;
     cov_gdrop           = 0;
     cov_rdrop           = 0;
@@ -1510,6 +1535,7 @@ module tb_ibuf;
     if ($test$plusargs("short_drain")) phase_drain(2, 0, 0, 0.0);
     phase_stream();
     phase_room_loop();
+    phase_fast_drop(200);
     phase_trunc_storm(1500);
     phase_reset();
     phase_first_flit();
@@ -1517,8 +1543,9 @@ module tb_ibuf;
     phase_deny("denial at once", 1, 1500);
     phase_full("full buffer at the end");
 
-    $display("tb_ibuf: coverage: window fills %0d, fast starts %0d, queue full %0d", cov_fill,
-             cov_fast, cov_queue_full);
+    $display(
+        "tb_ibuf: coverage: window fills %0d, fast starts %0d, fast starts behind a drop %0d, queue full %0d",
+        cov_fill, cov_fast, cov_fast_drop, cov_queue_full);
     $display(
         "tb_ibuf: coverage: two-tag grants %0d, drop grants %0d, route drops %0d, second request to a target %0d",
         cov_two, cov_gdrop, cov_rdrop, cov_slot_full);

@@ -125,20 +125,23 @@ measured with the make targets below and are not part of the test list.
 
 The requirement figures of doc/interface.rst section 11 were measured on the
 full-size model of this release, with seed 1 and GNT_CAP at its reset value
-of 54. The unit figures below them were printed by the unit tests named in
+of 54. The zero-load latency is the exception. It was measured at TILE_DIM 2
+with `bash dv/tb/run.sh 2 perf-latency 1`, because the full-size model has
+not been run since the grant to first flit step of mr_ibuf became three
+cycles. The unit figures below them were printed by the unit tests named in
 the last column.
 
 | Figure | Requirement | Measured | Test |
 |---|---|---|---|
-| Zero-load latency, head in to head out | 24 cycles | 19 cycles (mean 19.0 over 100 packets) | make perf-latency |
+| Zero-load latency, head in to head out | 24 cycles | 20 cycles at TILE_DIM 2 (mean 20.0 over 100 packets) | make perf-latency |
 | Uniform random accepted throughput, 1 to 9 flits | 0.90 | 0.925 | make perf-uniform |
 | Hot spot 63 to 1, 9-flit packets, longest head wait | 640 cycles | 567 cycles (input 18; 2222 packets, 63 more still waiting at the end, none longer) | make perf-hotspot |
 | Minimal global port held at zero credits, new packets to its groups nonminimal within 100 cycles | 80 % | 100.0 % (4476 of 4476) | make perf-adaptive |
 | Every port idle, packets nonminimal | at most 2 % | 0.00 % (0 of 4000) | make perf-adaptive |
 | mr_ibuf route result to request | 2 cycles (budget) | 2 cycles | unit-ibuf |
-| mr_ibuf grant to first flit | 2 cycles (budget) | 2 cycles | unit-ibuf |
+| mr_ibuf grant to first flit | 3 cycles (budget) | 3 cycles | unit-ibuf |
 | mr_ibuf row bus rate, two VCs backlogged, 1 to 9 flits | 0.95 flit per cycle | 1.00 | unit-ibuf |
-| mr_ibuf row bus rate, one VC backlogged, 1 to 9 flits | 0.95 flit per cycle | 0.98 | unit-ibuf |
+| mr_ibuf row bus rate, one VC backlogged, 1 to 9 flits | 0.95 flit per cycle | 1.00 | unit-ibuf |
 | mr_ibuf intake to row bus, read engine waiting | 4 cycles (budget) | 4 cycles | unit-ibuf |
 | mr_ibuf row buffer room return to head on the row bus | 3 cycles (budget) | 3 cycles | unit-ibuf |
 | mr_col lane to grant | 2 cycles (budget) | 2 cycles | unit-col |
@@ -148,7 +151,7 @@ the last column.
 | mr_tile row buffer to column channel, lone head | 2 cycles (budget) | 2 cycles | unit-tile |
 | Free list, tile arbiter and credit counter proofs | proved at small sizes | 4 of 4 proved unbounded, covers reached | make formal |
 
-The zero-load budget of doc/architecture.rst sums to 19 cycles against the
+The zero-load budget of doc/architecture.rst sums to 20 cycles against the
 requirement of 24.
 
 ## Synthesis
@@ -187,7 +190,7 @@ The results of the last run are listed below. Area includes the macros.
 | mr_route | 11,421 | 3,641.8 | 1,524 | 8 | 561.0 | cfg.group_count[3] to scaled_q[4] |
 | mr_adapt | 5,886 | 613.6 | 202 | 0 | 632.4 | cand.valiant_port[1] to cost_valiant_q[0][8] |
 | mr_vcsel | 780 | 88.5 | 47 | 0 | 1,073.2 | sel.port[0] to rtres.route[10] |
-| mr_ibuf | 73,746 | 18,302.3 | 7,878 | 32 | -105.6 | row.gnt[88] to u_store.u_side.rd_data[0] |
+| mr_ibuf | 74,809 | 18,371.2 | 7,878 | 32 | 206.2 | rtres.valid to u_route.u_desc macro ren_in |
 | mr_tile_slots | 230,015 | 30,356.8 | 25,344 | 0 | 788.3 | cgnt[83] to gnt_q[0][33] |
 | mr_tile_switch | 274,108 | 36,728.5 | 43,832 | 0 | 1,073.3 | col_id[0] to g_in[7].g_cls[1].u_buf.mem[6][191] |
 | mr_col | 312,835 | 42,735.2 | 55,065 | 0 | -246.7 | credit.cnt_shared[5] to credit.charge_valid |
@@ -216,7 +219,6 @@ and in dv/known_failures.txt.
 | Uniform throughput at the old grant cap | With GNT_CAP at 27, the reset value of the first plan, make perf-uniform accepted 0.842 of port capacity against 0.90 (an earlier revision, seed 1). The reset value is now 54 (doc/architecture.rst section 3.2), which gives 0.925. Software that lowers GNT_CAP below about 40 gives up throughput. |
 | Single flow below link rate | top2-flow fails. One input to one output VC reaches 0.25, 0.50 and 0.75 of link rate for 1 to 3 flits, 1.00 for 4 and 5 flits and 0.86, 0.78, 0.73 and 0.69 for 6 to 9 flits, against 0.5 for one flit and 0.9 for two and more. Up to four flits the lane loop sets the rate. A lane is granted at most every four cycles, and with two-request slots the slot never holds two ungranted requests when the allocator looks at it, so no two-request grant forms. From six flits the row buffer room loop sets it. A head waits for the room of the flits before it, and a flit on the row bus in cycle t frees room for a head on the row bus in cycle t + 5. Packets alternating between the two classes reach 0.498 for one flit, 0.92 for two and at least 0.90 for three to nine. The fix needs four-entry request slots with four outstanding requests per target, and a row buffer room return one cycle shorter or a deeper row buffer. |
 | mr_col misses its charge budget | make synth gives credit.cnt_shared[5] to credit.charge_valid a setup slack of -246.7 ps (10 charge outputs fail, total -1,952.9 ps). The counters arrive at 30 % of the period, and the stage 2 compare, eligibility, VC arbiter and charge OR take 717 ps against an output budget of 50 %. The path crosses from mr_col into the mr_tx counters with no flop between. Taken together, the mr_tx counter flop (113 ps), this logic (717 ps) and the mr_tx charge logic (730 ps) fit in the period before wires, but the path has not been timed across both units in one run. The fix, not made yet, is to compare the counters in stage 1 and clear the flag of a VC and pool charged in the previous cycle. |
-| mr_ibuf misses 425 MHz | make synth gives row.gnt[88] to u_store.u_side.rd_data[0] a setup slack of -105.6 ps. The grant arrives at 30 % of the period and goes through the dispatch choice straight into the read of the sideband RAM, a path that the same-cycle start of a chosen packet added. The grant leaves a tile flop, so the input budget is pessimistic, but the path has not been timed across the tile and mr_ibuf. |
 | Synthesis figures from two revisions | mr_rx, mr_tile_slots, mr_tile_switch, mr_col and mr_csr were synthesized before the denial, link-state and congestion changes of this release. mr_ibuf, mr_adapt, mr_vcsel, mr_route and mr_tx were synthesized again afterwards. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
 | Order check skips moved packets | A packet that moves to its alternate route may leave after younger packets of its input VC (doc/interface.rst section 10). The scoreboard cannot tell a moved packet from one routed Valiant at its head, so it does not check the order of a pair in which either packet leaves on a route that only Valiant allows. Ordered packets are always checked. |
