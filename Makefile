@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, elab, test, model, synth and CI entry points
+# Makefile : lint, elab, test, coverage, model, synth and CI entry points
 # ============================================================================
 
 SHELL     := /bin/bash
@@ -28,7 +28,7 @@ ARGS       ?=
 
 rtl_list = $(if $(filter 8,$(1)),rtl/mr_rtl.f,rtl/mr_td$(1).f)
 
-.PHONY: lint elab test model formal synth ci clean perf-latency perf-uniform perf-hotspot perf-adaptive
+.PHONY: lint elab test coverage model formal synth ci clean perf-latency perf-uniform perf-hotspot perf-adaptive
 
 # ----------------------------------------------------------------------------
 # Checks
@@ -45,6 +45,9 @@ elab:
 
 test:
 	@scripts/run_tests.sh $(TEST_LIST) $(KNOWN_LIST)
+
+coverage:
+	@scripts/coverage.sh
 
 formal:
 	@scripts/formal.sh

@@ -16,3 +16,4 @@ rtl/chk/mr_tile_switch_chk.sv
 rtl/chk/mr_tile_deny_chk.sv
 rtl/chk/mr_top_chk.sv
 rtl/chk/mr_cong_chk.sv
+rtl/chk/mr_top_cover.sv

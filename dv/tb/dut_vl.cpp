@@ -92,6 +92,14 @@ class VlDut : public Dut {
     check();
   }
 
+  // A coverage build writes its counts when the model is deleted, which a
+  // run that ends on an RTL assertion never reaches.
+  ~VlDut() override {
+#if VM_COVERAGE
+    ctx_->coveragep()->write(ctx_->coverageFilename());
+#endif
+  }
+
   int num_ports() const override { return MR_TILE_DIM * MR_TILE_DIM; }
   int tile_dim() const override { return MR_TILE_DIM; }
 

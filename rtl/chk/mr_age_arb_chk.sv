@@ -73,6 +73,20 @@ module mr_age_arb_chk #(
     else $error("%m: saturated requester %0d passed over %0d times", w, others_q);
   end
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic [N-1:0] saturated;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      saturated[i] = req[i] && (age[i] == AGE_TOP);
+    end
+  end
+
+  c_age_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) (saturated & (saturated - 1'b1)) != '0);
+
 endmodule
 
 bind mr_age_arb mr_age_arb_chk #(

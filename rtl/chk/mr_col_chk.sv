@@ -32,7 +32,12 @@ module mr_col_chk
     input logic                           sent_valid,
     input logic                           done_valid,
     input logic                           done_epoch,
-    input logic         [ FLITS_BITS-1:0] done_refund
+    input logic         [ FLITS_BITS-1:0] done_refund,
+    input logic                           grant_mode,
+    input logic                           pick_valid  [ NUM_VCS],
+    input logic         [    NUM_VCS-1:0] pick_kill,
+    input logic         [    NUM_VCS-1:0] pick_credit,
+    input logic         [    NUM_VCS-1:0] pick_fit
 );
 
   localparam int WIDE = 16;
@@ -378,6 +383,40 @@ module mr_col_chk
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic lane_after_grant;
+  logic cap_held;
+
+  always_comb begin
+    lane_after_grant = 1'b0;
+    cap_held         = 1'b0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int r = 0; r < TILE_DIM; r++) begin
+        lane_after_grant = lane_after_grant || (recent[v][r] && lane[r][v].valid);
+      end
+      cap_held = cap_held || (grant_mode && pick_valid[v] && !pick_kill[v] && pick_credit[v]
+          && !pick_fit[v]);
+    end
+  end
+
+  c_lane_after_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) lane_after_grant);
+
+  c_cap_held :
+  cover property (@(posedge clk) disable iff (!rst_n) cap_held);
+
+  c_drop_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) gnt_any && gnt_sel.drop);
+
+  c_epoch_flip :
+  cover property (@(posedge clk) disable iff (!rst_n) port_fall && (cur_now != '0));
+
+  c_epoch_keep :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      port_fall && (cur_now == '0) && (old_now != '0));
+
 endmodule
 
 bind mr_col mr_col_chk #(
@@ -408,5 +447,10 @@ bind mr_col mr_col_chk #(
     .sent_valid  (sent_valid),
     .done_valid  (done_valid),
     .done_epoch  (done_epoch),
-    .done_refund (done_refund)
+    .done_refund (done_refund),
+    .grant_mode  (u_alloc.grant_mode),
+    .pick_valid  (u_alloc.s1_valid_q),
+    .pick_kill   (u_alloc.kill),
+    .pick_credit (u_alloc.res_one | u_alloc.shared_one),
+    .pick_fit    (u_alloc.fit_one)
 );

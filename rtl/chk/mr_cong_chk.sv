@@ -146,6 +146,21 @@ module mr_cong_chk
     else $error("%m: count-0 message of port %0d without a change, or inside the interval", p);
   end
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic metric_saturated;
+
+  always_comb begin
+    metric_saturated = 1'b0;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      metric_saturated = metric_saturated || (metric[o] == '1);
+    end
+  end
+
+  c_metric_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) metric_saturated);
+
 endmodule
 
 bind mr_top mr_cong_chk u_mr_cong_chk (

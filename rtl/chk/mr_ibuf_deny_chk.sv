@@ -119,6 +119,15 @@ module mr_ibuf_deny_chk
       (timeout_q[1] != '0) && (on_bus_q[req_tag] >= 32'(timeout_q[1])) && req_has_alt)
   else $error("%m: cancel of tag %0d after %0d cycles", req_tag, on_bus_q[req_tag]);
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) req_valid && req_cancel);
+
+  c_deny_move :
+  cover property (@(posedge clk) disable iff (!rst_n) deny_hit != '0);
+
 endmodule
 
 bind mr_ibuf mr_ibuf_deny_chk u_deny_chk (

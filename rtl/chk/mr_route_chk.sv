@@ -23,7 +23,16 @@ module mr_route_chk
     input logic [ADDR_BITS-1:0] ram_rd_addr,
     input logic                 bank_idle,
     input logic                 bank_request,
-    input logic                 bank_active
+    input logic                 bank_active,
+
+    // Valiant draws, connected in mr_route only
+    input logic                          draw_many,
+    input logic [       GCOUNT_BITS-1:0] draw_index,
+    input logic [        GROUP_BITS-1:0] my_group,
+    input logic                          head_adaptive,
+    input logic [        GROUP_BITS-1:0] head_dst_group,
+    input logic [VALIANT_CANDIDATES-1:0] slot_valid,
+    input logic [        GROUP_BITS-1:0] slot_group    [VALIANT_CANDIDATES]
 );
 
   default clocking cb @(posedge clk);
@@ -70,56 +79,103 @@ module mr_route_chk
   assert property (bank_idle |=> bank_active == $past(bank_request))
   else $error("idle port did not take the requested bank");
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic slot_dest;
+
+  always_comb begin
+    slot_dest = 1'b0;
+    for (int k = 0; k < VALIANT_CANDIDATES; k++) begin
+      slot_dest = slot_dest || (slot_valid[k] && (slot_group[k] == head_dst_group));
+    end
+  end
+
+  c_swap_mid_route :
+  cover property (in_valid && (bank_request != bank_active));
+
+  c_swap_idle :
+  cover property (bank_idle && (bank_request != bank_active));
+
+  // The scaled draw is an index among the other groups, so an index equal to
+  // this group is the draw that steps over it.
+  c_draw_source :
+  cover property (draw_many && (draw_index == GCOUNT_BITS'(my_group)));
+
+  c_draw_destination :
+  cover property (in_valid && head_adaptive && slot_dest);
+
 endmodule
 
 bind mr_route mr_route_chk #(
     .ADDR_BITS(GROUP_BITS + 1)
 ) u_route_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .in_valid    (rtreq.valid),
-    .in_vc       (rtreq.in_vc),
-    .out_valid   (cand.valid),
-    .out_vc      (cand.in_vc),
-    .ram_wr_en   (group_wr_en),
-    .ram_wr_addr (group_wr_addr),
-    .ram_rd_en   (group_rd_en),
-    .ram_rd_addr (group_rd_addr),
-    .bank_idle   (!rtreq.valid),
-    .bank_request(cfg.tbl_bank),
-    .bank_active (cfg.active_bank)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid      (rtreq.valid),
+    .in_vc         (rtreq.in_vc),
+    .out_valid     (cand.valid),
+    .out_vc        (cand.in_vc),
+    .ram_wr_en     (group_wr_en),
+    .ram_wr_addr   (group_wr_addr),
+    .ram_rd_en     (group_rd_en),
+    .ram_rd_addr   (group_rd_addr),
+    .bank_idle     (!rtreq.valid),
+    .bank_request  (cfg.tbl_bank),
+    .bank_active   (cfg.active_bank),
+    .draw_many     (many_groups),
+    .draw_index    (scaled_q),
+    .my_group      (cfg.my_group),
+    .head_adaptive (adaptive),
+    .head_dst_group(head.dst_group),
+    .slot_valid    (slot_valid_q),
+    .slot_group    (slot_group_q)
 );
 
 bind mr_adapt mr_route_chk #(
     .LATENCY(2)
 ) u_route_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .in_valid    (cand.valid),
-    .in_vc       (cand.in_vc),
-    .out_valid   (sel.valid),
-    .out_vc      (sel.in_vc),
-    .ram_wr_en   (1'b0),
-    .ram_wr_addr (1'b0),
-    .ram_rd_en   (1'b0),
-    .ram_rd_addr (1'b0),
-    .bank_idle   (1'b0),
-    .bank_request(1'b0),
-    .bank_active (1'b0)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid      (cand.valid),
+    .in_vc         (cand.in_vc),
+    .out_valid     (sel.valid),
+    .out_vc        (sel.in_vc),
+    .ram_wr_en     (1'b0),
+    .ram_wr_addr   (1'b0),
+    .ram_rd_en     (1'b0),
+    .ram_rd_addr   (1'b0),
+    .bank_idle     (1'b0),
+    .bank_request  (1'b0),
+    .bank_active   (1'b0),
+    .draw_many     (1'b0),
+    .draw_index    ('0),
+    .my_group      ('0),
+    .head_adaptive (1'b0),
+    .head_dst_group('0),
+    .slot_valid    ('0),
+    .slot_group    ('{default: '0})
 );
 
 bind mr_vcsel mr_route_chk u_route_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .in_valid    (sel.valid),
-    .in_vc       (sel.in_vc),
-    .out_valid   (rtres.valid),
-    .out_vc      (rtres.route.in_vc),
-    .ram_wr_en   (1'b0),
-    .ram_wr_addr (1'b0),
-    .ram_rd_en   (1'b0),
-    .ram_rd_addr (1'b0),
-    .bank_idle   (1'b0),
-    .bank_request(1'b0),
-    .bank_active (1'b0)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid      (sel.valid),
+    .in_vc         (sel.in_vc),
+    .out_valid     (rtres.valid),
+    .out_vc        (rtres.route.in_vc),
+    .ram_wr_en     (1'b0),
+    .ram_wr_addr   (1'b0),
+    .ram_rd_en     (1'b0),
+    .ram_rd_addr   (1'b0),
+    .bank_idle     (1'b0),
+    .bank_request  (1'b0),
+    .bank_active   (1'b0),
+    .draw_many     (1'b0),
+    .draw_index    ('0),
+    .my_group      ('0),
+    .head_adaptive (1'b0),
+    .head_dst_group('0),
+    .slot_valid    ('0),
+    .slot_group    ('{default: '0})
 );

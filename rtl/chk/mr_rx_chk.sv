@@ -184,6 +184,18 @@ module mr_rx_chk
   assert property (ev_valid |-> ev_code != EV_NONE)
   else $error("event without a code");
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_trunc_down :
+  cover property (ev_valid && (ev_code == EV_TRUNC_DOWN));
+
+  c_length_long :
+  cover property (ev_valid && (ev_code == EV_LEN_LONG));
+
+  c_length_short :
+  cover property (ev_valid && (ev_code == EV_LEN_SHORT));
+
 endmodule
 
 bind mr_rx mr_rx_chk u_rx_chk (

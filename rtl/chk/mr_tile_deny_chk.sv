@@ -56,6 +56,31 @@ module mr_tile_deny_chk
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic deny_any;
+  logic deny_second;
+
+  always_comb begin
+    deny_any    = 1'b0;
+    deny_second = 1'b0;
+    for (int i = 0; i < TILE_DIM; i++) begin
+      for (int lo = 0; lo < TILE_DIM; lo++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          deny_any = deny_any || slot_deny[i][lo][v];
+          deny_second = deny_second || (slot_deny[i][lo][v] && (slot_cancelled[i][lo][v] == 2'b10));
+        end
+      end
+    end
+  end
+
+  c_tile_deny :
+  cover property (@(posedge clk) disable iff (!rst_n) deny_any);
+
+  c_tile_deny_second :
+  cover property (@(posedge clk) disable iff (!rst_n) deny_second);
+
 endmodule
 
 bind mr_tile_slots mr_tile_deny_chk u_mr_tile_deny_chk (

@@ -273,6 +273,28 @@ module mr_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n) ##1 out_cr_valid |-> $past(port_up_next))
   else $error("%m: credit message after the link went down");
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic charge_to_zero;
+  logic return_meets_charge;
+
+  assign charge_to_zero = charge_valid && (CREDIT_BITS'(charge_flits) == charge_count);
+  assign return_meets_charge = ret_valid && (ret_pool == charge_pool)
+      && ((charge_pool == POOL_SHARED) || (ret_vc == charge_vc));
+
+  c_credit_zero_race :
+  cover property (@(posedge clk) disable iff (!rst_n) charge_to_zero && return_meets_charge);
+
+  c_out_down_mid_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) link_packet_q && !port_up_next);
+
+  c_count_zero_message :
+  cover property (@(posedge clk) disable iff (!rst_n) out_cr_valid && (out_cr_count == '0));
+
+  c_short_refund :
+  cover property (@(posedge clk) disable iff (!rst_n) refund_valid);
+
 endmodule
 
 bind mr_tx mr_tx_chk u_mr_tx_chk (

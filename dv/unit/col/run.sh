@@ -5,6 +5,7 @@
 # usage: dv/unit/col/run.sh [build-dir] [seed]
 # Builds tb_col at TILE_DIM 2 and 4 under build-dir (default build/col-tb)
 # and runs each from random initial state. Exits nonzero on any failure.
+# VERILATOR_FLAGS adds build options, for example coverage.
 
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -32,7 +33,7 @@ status=0
 for dim in 2 4; do
   dir=$out/td$dim
   mkdir -p "$dir"
-  verilator --binary --timing --assert --x-initial unique --x-assign unique \
+  verilator --binary --timing --assert --x-initial unique --x-assign unique ${VERILATOR_FLAGS:-} \
     --timescale 1ns/1ps -j 2 +define+MR_TILE_DIM=$dim --top-module tb_col -Mdir "$dir" -o tb_col \
     "${sources[@]}" >"$dir/build.log" 2>&1 || {
     echo "FAIL  tb_col td$dim build ($dir/build.log)"
@@ -40,7 +41,8 @@ for dim in 2 4; do
     status=1
     continue
   }
-  if "$dir/tb_col" +verilator+rand+reset+2 +seed="$seed" >"$dir/run.log" 2>&1 \
+  if "$dir/tb_col" +verilator+rand+reset+2 +seed="$seed" \
+    +verilator+coverage+file+"$dir/coverage.dat" >"$dir/run.log" 2>&1 \
     && grep -q '^PASS' "$dir/run.log"; then
     grep '^check\|^PASS' "$dir/run.log"
   else

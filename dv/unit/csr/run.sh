@@ -3,6 +3,7 @@
 # run.sh : build and run the mr_csr unit testbench
 # ============================================================================
 # usage: dv/unit/csr/run.sh [DIM...]    (default 2 8; BUILD_DIR, SEED optional)
+# VERILATOR_FLAGS adds build options, for example coverage.
 
 set -uo pipefail
 cd "$(dirname "$0")/../../.."
@@ -18,7 +19,7 @@ for dim in "$@"; do
   log=$out/run.log
 
   # build
-  if ! verilator --binary --timing --assert -j 2 -Wno-fatal --timescale 1ns/1ps \
+  if ! verilator --binary --timing --assert -j 2 -Wno-fatal --timescale 1ns/1ps ${VERILATOR_FLAGS:-} \
     --x-initial unique --x-assign unique \
     +define+MR_TILE_DIM="$dim" --top-module tb_csr -Mdir "$out/obj" \
     -f rtl/mr_if.f rtl/mr_csr*.sv rtl/chk/mr_csr_chk.sv dv/unit/csr/tb_csr.sv \
@@ -31,7 +32,8 @@ for dim in "$@"; do
 
   # run
   start=$SECONDS
-  "$out/obj/Vtb_csr" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
+  "$out/obj/Vtb_csr" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$out/coverage.dat" >"$log" 2>&1
   rc=$?
   if ((rc == 0)) && grep -q '^tb_csr PASSED' "$log"; then
     echo "ok    tb_csr  td$dim  ($((SECONDS - start)) s, $(grep -o '[0-9]* checks' "$log"))"

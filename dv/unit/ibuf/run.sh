@@ -4,6 +4,7 @@
 # ============================================================================
 # usage: dv/unit/ibuf/run.sh [BUILD_DIR] [plusargs...]
 # TILE_DIM (default 2) and SEED (default 1) come from the environment.
+# VERILATOR_FLAGS adds build options, for example coverage.
 
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
@@ -14,7 +15,7 @@ dim=${TILE_DIM:-2}
 seed=${SEED:-1}
 
 mkdir -p "$build"
-verilator --binary --timing --assert -j 2 \
+verilator --binary --timing --assert -j 2 ${VERILATOR_FLAGS:-} \
   --x-initial unique --x-assign unique \
   +define+MR_TILE_DIM="$dim" \
   --top-module tb_ibuf -Mdir "$build" -o sim \
@@ -23,7 +24,8 @@ verilator --binary --timing --assert -j 2 \
   >"$build/build.log" 2>&1 || { tail -n 40 "$build/build.log"; echo "FAIL  build"; exit 1; }
 
 set +e
-"$build/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" 2>&1 | tee "$build/run.log"
+"$build/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  +verilator+coverage+file+"$build/coverage.dat" "$@" 2>&1 | tee "$build/run.log"
 rc=${PIPESTATUS[0]}
 set -e
 ((rc == 0)) || { echo "FAIL  exit $rc"; exit 1; }

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Builds and runs the intake and route pipeline unit test.
+# VERILATOR_FLAGS adds build options, for example coverage.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -9,7 +10,7 @@ seed=${SEED:-1}
 mkdir -p "$build"
 cd "$root"
 verilator --binary --timing --assert --x-initial unique --x-assign unique \
-  -j 2 -Wno-fatal +define+MR_TILE_DIM=2 \
+  -j 2 -Wno-fatal +define+MR_TILE_DIM=2 ${VERILATOR_FLAGS:-} \
   --Mdir "$build" --top-module tb_rx -o tb_rx \
   -f rtl/mr_if.f \
   rtl/mr_rx_credit.sv rtl/mr_rx_event.sv rtl/mr_rx.sv \
@@ -17,4 +18,5 @@ verilator --binary --timing --assert --x-initial unique --x-assign unique \
   rtl/chk/mr_rx_chk.sv rtl/chk/mr_route_chk.sv rtl/chk/mr_vcsel_chk.sv \
   dv/unit/rx/tb_rx.sv
 
-"$build/tb_rx" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed"
+"$build/tb_rx" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
+  +verilator+coverage+file+"$build/coverage.dat"

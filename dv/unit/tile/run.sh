@@ -4,6 +4,7 @@
 # ============================================================================
 # usage: dv/unit/tile/run.sh [BUILD_DIR] [SEED]
 # TILE_DIMS overrides the list of sizes, for example TILE_DIMS="2 4 8".
+# VERILATOR_FLAGS adds build options, for example coverage.
 
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
@@ -17,7 +18,7 @@ for dim in ${TILE_DIMS:-2 4}; do
   mkdir -p "$dir"
   echo "build TILE_DIM=$dim in $dir"
   # The C++ model is large and the run is short, so it is compiled at -O0.
-  if ! verilator --binary --timing --assert -j 2 \
+  if ! verilator --binary --timing --assert -j 2 ${VERILATOR_FLAGS:-} \
     --x-initial unique --x-assign unique \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     +define+MR_TILE_DIM=$dim \
@@ -31,7 +32,8 @@ for dim in ${TILE_DIMS:-2 4}; do
     status=1
     continue
   fi
-  if "$dir/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$dir/run.log" 2>&1 &&
+  if "$dir/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$dir/coverage.dat" >"$dir/run.log" 2>&1 &&
     grep -v '^- ' "$dir/run.log" | tail -n 1 | grep -q PASS; then
     echo "ok    tile TILE_DIM=$dim seed $seed"
   else

@@ -98,12 +98,14 @@ which runs `make lint`, `make test` and `make elab` and ends with a line
 are kept in it are listed, with reasons, in dv/known_failures.txt. The list
 holds the unit testbenches of mr_rx (with the route pipeline), mr_ibuf,
 mr_tile, mr_col (with mr_tx) and mr_csr, the reference model self-test, the
-top-level tests at TILE_DIM 2, the SymbiYosys proofs (`make formal`,
-doc/architecture.rst section 10) and the mutant check. `.ci/run` installs
-what is missing and runs the same command. A full `.ci/run` in a fresh clone
-with an empty HOME took 43 minutes on the 8-core development machine, beside
-a full-size build, and ended with 44 passed, 0 failed and the 2 known
-failures of dv/known_failures.txt. `make model` runs the Murphi models with
+top-level tests at TILE_DIM 2, the coverage run (`make coverage`, see
+Coverage below), the SymbiYosys proofs (`make formal`, doc/architecture.rst
+section 10) and the mutant check. `.ci/run` installs what is missing and runs
+the same command. A full `.ci/run` in a fresh clone with an empty HOME took
+43 minutes on the 8-core development machine, beside a full-size build, and
+ended with 44 passed, 0 failed and the 2 known failures of
+dv/known_failures.txt. That run was made before the coverage entry was added
+to the list. `make model` runs the Murphi models with
 rumur, and `make synth` runs the unit synthesis below. Neither is part of
 CI.
 
@@ -150,6 +152,77 @@ the last column.
 
 The zero-load budget of doc/architecture.rst sums to 19 cycles against the
 requirement of 24.
+
+## Coverage
+
+`make coverage` (scripts/coverage.sh) measures line, branch and cover point
+coverage of the RTL in its own build folder, build/cov. It builds the
+top-level testbench at TILE_DIM 2 and the five unit testbenches, at the sizes
+of the test list, with Verilator line and user coverage (`--coverage-line
+--coverage-user`). It then reruns the unit testbenches and every top2 entry
+of dv/tests.txt, each writing its own data file, merges the files of the
+passing tests with verilator_coverage and reports every file of rtl/ except
+the checkers in rtl/chk. The known failure top2-flow is run and reported, but
+its data is left out. Annotated sources are written to build/cov/annotate.
+
+Verilator 5.052 places a line point on every block of statements and on every
+arm of an if, else if, else or case item. It places a branch point on the
+implicit else of an if without an else and on both arms of a conditional
+operator. The line figure counts every line point. The branch figure counts
+the decision arms, which are the line points of if, else if, else and case
+items together with every branch point. Points are counted once per source
+location, summed over instances and parameter sets, and a point is hit when
+its count is 1 or more.
+
+The target fails when the line or branch figure is below 90 %, when a cover
+point listed in dv/cover_points.txt is missed or absent, when a test that is
+not a known failure fails, or when a tool step fails. Lines that cannot be
+reached by design are listed in dv/coverage_exclusions.txt, each with its
+reason, and an entry that matches no point fails the target. The one entry
+holds the macro choice functions of mr_ram_1r1w, which only the synthesis
+build calls.
+
+The figures of the last run are listed in the following table.
+
+| Figure | Target | Measured |
+|---|---|---|
+| Line points of rtl/ | 90 % | 99.1 % (529 of 534) |
+| Branch points of rtl/ | 90 % | 99.0 % (900 of 909) |
+| Cover points of dv/cover_points.txt | every one hit | 25 of 25 hit |
+| Excluded | | 15 line and 11 branch points in mr_ram_1r1w |
+
+The top2 tests alone reach 98.9 % of the line points and 97.9 % of the branch
+points, and miss c_epoch_keep, which unit-col hits.
+The seven cover points of the corner cases in the requirements are listed
+below with their hits in the last run.
+
+| Cover point | Checker | Case | Hits |
+|---|---|---|---|
+| c_swap_mid_route | mr_route_chk | Bank swap selected while a head reads its tables | 5 |
+| c_trunc_down | mr_rx_chk | Input link down mid-packet | 143 |
+| c_out_down_mid_packet | mr_tx_chk | Output link down with a packet open on the link | 36 |
+| c_age_tie | mr_age_arb_chk | Two requesters at the saturated age | 11,324 |
+| c_credit_zero_race | mr_tx_chk | Charge that empties a counter in the cycle a credit returns to it | 812 |
+| c_draw_source | mr_route_chk | Valiant draw of the source group, stepped over | 267,142 |
+| c_draw_destination | mr_route_chk | Valiant slot holding the head's destination group | 3,717 |
+
+The other 18 cover points are the review findings R1, R4, R6 to R12, S1 and
+S2 of doc/design_review.rst and the error interrupt, each named in
+dv/cover_points.txt. The points still missed are listed below.
+
+| File | Points | Reason |
+|---|---|---|
+| mr_csr.sv, mr_csr_adapt.sv, mr_col_load.sv | 4 line, 5 branch | Arms that end in a return inside a function. Verilator 5.052 never counts such an arm, although the functions are called in every run. |
+| mr_csr_adapt.sv | 1 line | CONG_SEL_HI loop body, which runs only for ports 32 to 63 and therefore only at TILE_DIM 8 |
+| mr_rx.sv | 2 branch | Pool overflow at a tail while the hold register holds a flit of the same VC, and the intake timer at its saturated value |
+| mr_tx.sv | 2 branch | Credit overflow in the same cycle as an EPOCH_DISCARD event and its event sent afterwards from the pending slot (proved by tx-credit, not reached in simulation) |
+
+Verilator puts no point on a continuous assignment, so mr_top.sv, mr_ibuf.sv,
+mr_tile.sv, the interfaces and the package carry no points and are not in the
+figures. Expression, toggle and FSM coverage were not measured. A run took 32
+minutes on the 8-core development machine while other builds shared it. The
+top-level build took 10 minutes, the unit testbenches 19 minutes, most of it
+building, and the 36 top2 tests 3 minutes at two at a time.
 
 ## Synthesis
 
@@ -225,7 +298,7 @@ and in dv/known_failures.txt.
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
 | Six mutants survive, new units have none | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. mr_cong, mr_tx_metric, mr_col_load, mr_ibuf_free and the denial logic have no rows in the table yet. |
 | Missing tests | A hot spot with a late-starting input (review S3) and top-level tests at TILE_DIM 4 and 8 are not in the test list. A full-size test does not fit in it, because the full-size build alone takes about an hour. |
-| No layout or coverage | make pnr and the coverage target are not set up. |
+| No layout | make pnr is not set up. |
 
 ## Layout
 
