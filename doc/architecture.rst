@@ -249,6 +249,35 @@ R10, which the hot-spot test measures.
 After a grant, mr_col ignores that tile's lane for that VC until the lane
 reflects the grant (section 2.4), so no request is granted twice.
 
+The allocator runs in two stages, listed below.
+
+=======  ===============================================================
+Stage    Work
+=======  ===============================================================
+1        Oldest lane of each VC among the tiles, its one-request and
+         two-request lengths, and the compare of each length with the
+         VC's reserve and with the shared pool as mr_tx shows them
+2        Charge in flight, cap, drop of a pick that names the grant of
+         the cycle before, VC arbiter, grant register and charge
+=======  ===============================================================
+
+Stage 1 registers, for each compare, whether the counter covers the pick and
+how many credits it keeps beyond it, held at 31. The counters seen in stage 1
+do not hold the charge that stage 2 makes in the same cycle. In the next
+cycle stage 2 therefore keeps a compare of the charged reserve, or of the
+shared pool after a shared charge, only while the kept credits cover that
+charge. A pool charged in one cycle can be charged again in the next. The
+credits the allocator sees are exact except for returns and refunds of the
+stage 1 cycle, which it uses one cycle later than mr_tx counts them.
+
+The pool is chosen against the counters of the charge cycle, so the rule
+above holds for the counter that mr_tx charges. While the port is up a
+counter falls only by charges, so a pick that stage 1 found covered is still
+covered then. This reserve compare is the only path from the counters to the
+charge in one cycle. Stage 2 arbitrates credit grants and drop grants apart,
+and port_up, which arrives as late as the counters, only selects between
+them.
+
 3.3 Output link down and epoch
 ------------------------------
 
@@ -393,9 +422,13 @@ mr_tx output register                                 1
 Total                                                 19
 ====================================================  ======
 
-The requirement is 24 cycles. Each arbiter that cannot close a full age
-comparison in one cycle takes a second stage and keeps a one-cycle path for a
-lone requester.
+The requirement is 24 cycles. The two cycles of mr_col lane to grant are
+the allocator stages of section 3.2. The credit compares take place in the
+first stage and add no cycle, so the lane timing of section 2.4 and the
+blackout hold as stated.
+
+Each arbiter that cannot close a full age comparison in one cycle takes a
+second stage and keeps a one-cycle path for a lone requester.
 
 5 Ages
 ======

@@ -47,6 +47,14 @@ module mr_col_alloc
   localparam int COUNT_BITS = CREDIT_BITS + 1;
   localparam logic [CREDIT_BITS-1:0] CAP_MIN = CREDIT_BITS'(2 * MAX_PKT_FLITS);
 
+  // A charge is at most two maximum packets, below SPARE_MAX
+  localparam int SPARE_BITS = FLITS_BITS;
+  localparam logic [SPARE_BITS-1:0] SPARE_MAX = '1;
+
+  if (2 * MAX_PKT_FLITS > int'(SPARE_MAX)) begin : gen_spare_check
+    $error("SPARE_BITS cannot hold a two-packet charge");
+  end
+
   // --------------------------------------------------------------------------
   // Recent grants
   // --------------------------------------------------------------------------
@@ -121,27 +129,84 @@ module mr_col_alloc
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Stage 1: credit compares against the registered counters
+  // --------------------------------------------------------------------------
+  // spare is what a counter keeps after the pick, held at SPARE_MAX. Stage 2
+  // compares it with the charge of the cycle before, which the counters seen
+  // here do not hold yet.
+  logic [  NUM_VCS-1:0] res_one_cover;
+  logic [  NUM_VCS-1:0] res_two_cover;
+  logic [  NUM_VCS-1:0] shared_one_cover;
+  logic [  NUM_VCS-1:0] shared_two_cover;
+  logic [SPARE_BITS-1:0] res_one_spare   [NUM_VCS];
+  logic [SPARE_BITS-1:0] res_two_spare   [NUM_VCS];
+  logic [SPARE_BITS-1:0] shared_one_spare[NUM_VCS];
+  logic [SPARE_BITS-1:0] shared_two_spare[NUM_VCS];
+
+  function automatic logic [SPARE_BITS:0] credit_spare(input logic [CREDIT_BITS-1:0] count,
+                                                       input logic [FLITS_BITS-1:0] need);
+    logic [CREDIT_BITS:0] diff;
+    diff = {1'b0, count} - (CREDIT_BITS + 1)'(need);
+    if (diff[CREDIT_BITS]) begin
+      return '0;
+    end else if (diff > (CREDIT_BITS + 1)'(SPARE_MAX)) begin
+      return {1'b1, SPARE_MAX};
+    end else begin
+      return {1'b1, SPARE_BITS'(diff)};
+    end
+  endfunction
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      {res_one_cover[v], res_one_spare[v]}       = credit_spare(cnt_res[v], pick_one[v]);
+      {res_two_cover[v], res_two_spare[v]}       = credit_spare(cnt_res[v], pick_two[v]);
+      {shared_one_cover[v], shared_one_spare[v]} = credit_spare(cnt_shared, pick_one[v]);
+      {shared_two_cover[v], shared_two_spare[v]} = credit_spare(cnt_shared, pick_two[v]);
+    end
+  end
+
   // Stage 1 registers
-  logic                  s1_valid_q [NUM_VCS];
-  logic [ TILE_BITS-1:0] s1_row_q   [NUM_VCS];
-  logic [ TILE_BITS-1:0] s1_local_q [NUM_VCS];
-  logic [  AGE_BITS-1:0] s1_age_q   [NUM_VCS];
-  logic [FLITS_BITS-1:0] s1_one_q   [NUM_VCS];
-  logic [FLITS_BITS-1:0] s1_two_q   [NUM_VCS];
-  logic                  s1_two_ok_q[NUM_VCS];
+  logic                  s1_valid_q           [NUM_VCS];
+  logic [ TILE_BITS-1:0] s1_row_q             [NUM_VCS];
+  logic [ TILE_BITS-1:0] s1_local_q           [NUM_VCS];
+  logic [  AGE_BITS-1:0] s1_age_q             [NUM_VCS];
+  logic [FLITS_BITS-1:0] s1_one_q             [NUM_VCS];
+  logic [FLITS_BITS-1:0] s1_two_q             [NUM_VCS];
+  logic                  s1_two_ok_q          [NUM_VCS];
+  logic [   NUM_VCS-1:0] s1_res_one_q;
+  logic [   NUM_VCS-1:0] s1_res_two_q;
+  logic [   NUM_VCS-1:0] s1_shared_one_q;
+  logic [   NUM_VCS-1:0] s1_shared_two_q;
+  logic [SPARE_BITS-1:0] s1_res_one_spare_q   [NUM_VCS];
+  logic [SPARE_BITS-1:0] s1_res_two_spare_q   [NUM_VCS];
+  logic [SPARE_BITS-1:0] s1_shared_one_spare_q[NUM_VCS];
+  logic [SPARE_BITS-1:0] s1_shared_two_spare_q[NUM_VCS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      s1_res_one_q    <= '0;
+      s1_res_two_q    <= '0;
+      s1_shared_one_q <= '0;
+      s1_shared_two_q <= '0;
       for (int v = 0; v < NUM_VCS; v++) begin
-        s1_valid_q[v]  <= 1'b0;
-        s1_row_q[v]    <= '0;
-        s1_local_q[v]  <= '0;
-        s1_age_q[v]    <= '0;
-        s1_one_q[v]    <= '0;
-        s1_two_q[v]    <= '0;
-        s1_two_ok_q[v] <= 1'b0;
+        s1_valid_q[v]            <= 1'b0;
+        s1_row_q[v]              <= '0;
+        s1_local_q[v]            <= '0;
+        s1_age_q[v]              <= '0;
+        s1_one_q[v]              <= '0;
+        s1_two_q[v]              <= '0;
+        s1_two_ok_q[v]           <= 1'b0;
+        s1_res_one_spare_q[v]    <= '0;
+        s1_res_two_spare_q[v]    <= '0;
+        s1_shared_one_spare_q[v] <= '0;
+        s1_shared_two_spare_q[v] <= '0;
       end
     end else begin
+      s1_res_one_q    <= res_one_cover;
+      s1_res_two_q    <= res_two_cover;
+      s1_shared_one_q <= shared_one_cover;
+      s1_shared_two_q <= shared_two_cover;
       for (int v = 0; v < NUM_VCS; v++) begin
         s1_valid_q[v] <= (tile_win[v] != '0);
         s1_row_q[v] <= pick_row[v];
@@ -150,12 +215,16 @@ module mr_col_alloc
         s1_one_q[v] <= pick_one[v];
         s1_two_q[v] <= pick_two[v];
         s1_two_ok_q[v] <= pick_lane[v].two_avail & ~pick_lane[v].contended & pick_alone[v];
+        s1_res_one_spare_q[v] <= res_one_spare[v];
+        s1_res_two_spare_q[v] <= res_two_spare[v];
+        s1_shared_one_spare_q[v] <= shared_one_spare[v];
+        s1_shared_two_spare_q[v] <= shared_two_spare[v];
       end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: credits, cap and VC choice
+  // Stage 2: charge in flight, cap and VC choice
   // --------------------------------------------------------------------------
   logic                            epoch_q;
   logic        [   COUNT_BITS-1:0] cur_count_q;
@@ -163,8 +232,15 @@ module mr_col_alloc
   logic        [  UNSENT_BITS-1:0] unsent_q;
   logic signed [HEADROOM_BITS-1:0] room_q;
 
+  logic                            charge_valid_q;
+  logic        [      VC_BITS-1:0] charge_vc_q;
+  logic                            charge_pool_q;
+  logic        [   FLITS_BITS-1:0] charge_flits_q;
+
   logic                            drop_mode;
-  logic                            grant_mode;
+  logic                            old_clear;
+  logic        [      NUM_VCS-1:0] res_hit;
+  logic                            shared_hit;
   logic        [      NUM_VCS-1:0] kill;
   logic        [      NUM_VCS-1:0] res_one;
   logic        [      NUM_VCS-1:0] res_two;
@@ -172,69 +248,140 @@ module mr_col_alloc
   logic        [      NUM_VCS-1:0] shared_two;
   logic        [      NUM_VCS-1:0] fit_one;
   logic        [      NUM_VCS-1:0] fit_two;
-  logic        [      NUM_VCS-1:0] eligible;
-  logic        [      NUM_VCS-1:0] vc_win;
+  logic        [   FLITS_BITS-1:0] pick_flits     [NUM_VCS];
+  logic        [      NUM_VCS-1:0] grant_req;
+  logic        [      NUM_VCS-1:0] drop_req;
+  logic        [      NUM_VCS-1:0] grant_win;
+  logic        [      NUM_VCS-1:0] drop_win;
   logic        [      VC_BITS-1:0] vc_last_q;
 
   assign drop_mode  = !port_up;
-  assign grant_mode = port_up && (old_count_q == '0);
+  assign old_clear  = (old_count_q == '0);
+  assign shared_hit = charge_valid_q && (charge_pool_q == POOL_SHARED);
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
+      res_hit[v] = charge_valid_q && (charge_pool_q == POOL_RESERVE)
+          && (charge_vc_q == VC_BITS'(v));
       kill[v] = hist_valid_q[0] && (hist_vc_q[0] == VC_BITS'(v)) && (hist_row_q[0] == s1_row_q[v]);
-      res_one[v] = (cnt_res[v] >= CREDIT_BITS'(s1_one_q[v]));
-      res_two[v] = (cnt_res[v] >= CREDIT_BITS'(s1_two_q[v]));
-      shared_one[v] = (cnt_shared >= CREDIT_BITS'(s1_one_q[v]));
-      shared_two[v] = (cnt_shared >= CREDIT_BITS'(s1_two_q[v]));
+
+      res_one[v] = s1_res_one_q[v] & (!res_hit[v] | (s1_res_one_spare_q[v] >= charge_flits_q));
+      res_two[v] = s1_res_two_q[v] & (!res_hit[v] | (s1_res_two_spare_q[v] >= charge_flits_q));
+      shared_one[v] = s1_shared_one_q[v]
+          & (!shared_hit | (s1_shared_one_spare_q[v] >= charge_flits_q));
+      shared_two[v] = s1_shared_two_q[v]
+          & (!shared_hit | (s1_shared_two_spare_q[v] >= charge_flits_q));
+
       fit_one[v] = (res_one[v] | shared_one[v]) & (HEADROOM_BITS'(s1_one_q[v]) <= room_q);
       fit_two[v] = s1_two_ok_q[v] & (res_two[v] | shared_two[v])
           & (HEADROOM_BITS'(s1_two_q[v]) <= room_q);
-      eligible[v] = s1_valid_q[v] & ~kill[v]
-          & (drop_mode | (grant_mode & (fit_one[v] | fit_two[v])));
+      pick_flits[v] = fit_two[v] ? s1_two_q[v] : s1_one_q[v];
+
+      grant_req[v] = s1_valid_q[v] & ~kill[v] & old_clear & (fit_one[v] | fit_two[v]);
+      drop_req[v] = s1_valid_q[v] & ~kill[v];
     end
   end
 
+  // The link state arrives late, so credit grants and drop grants are
+  // arbitrated apart and port_up only picks the result.
   mr_col_arb #(
       .N(NUM_VCS)
   ) u_vc_arb (
-      .req  (eligible),
+      .req  (grant_req),
       .age  (s1_age_q),
       .last (vc_last_q),
-      .grant(vc_win)
+      .grant(grant_win)
+  );
+
+  mr_col_arb #(
+      .N(NUM_VCS)
+  ) u_drop_arb (
+      .req  (drop_req),
+      .age  (s1_age_q),
+      .last (vc_last_q),
+      .grant(drop_win)
   );
 
   // Decision
-  logic                  win_any;
-  logic [   VC_BITS-1:0] win_vc;
-  logic [ TILE_BITS-1:0] win_row;
-  logic [ TILE_BITS-1:0] win_local;
-  logic                  win_two;
-  logic                  win_pool;
-  logic [FLITS_BITS-1:0] win_flits;
+  logic                  grant_any;
+  logic [   VC_BITS-1:0] grant_vc;
+  logic [ TILE_BITS-1:0] grant_row;
+  logic [ TILE_BITS-1:0] grant_local;
+  logic                  grant_two;
+  logic [FLITS_BITS-1:0] grant_flits;
+  logic                  drop_any;
+  logic [   VC_BITS-1:0] drop_vc;
+  logic [ TILE_BITS-1:0] drop_row;
+  logic [ TILE_BITS-1:0] drop_local;
 
   always_comb begin
-    win_any   = (vc_win != '0);
-    win_vc    = '0;
-    win_row   = '0;
-    win_local = '0;
-    win_two   = 1'b0;
-    win_pool  = 1'b0;
-    win_flits = '0;
+    grant_any   = (grant_req != '0);
+    grant_vc    = '0;
+    grant_row   = '0;
+    grant_local = '0;
+    grant_two   = 1'b0;
+    grant_flits = '0;
+    drop_any    = (drop_req != '0);
+    drop_vc     = '0;
+    drop_row    = '0;
+    drop_local  = '0;
     for (int v = 0; v < NUM_VCS; v++) begin
-      win_vc    = win_vc | (VC_BITS'(v) & {VC_BITS{vc_win[v]}});
-      win_row   = win_row | (s1_row_q[v] & {TILE_BITS{vc_win[v]}});
-      win_local = win_local | (s1_local_q[v] & {TILE_BITS{vc_win[v]}});
-      win_two   = win_two | (vc_win[v] & fit_two[v]);
-      win_pool  = win_pool | (vc_win[v] & (fit_two[v] ? !res_two[v] : !res_one[v]));
-      win_flits = win_flits | ((fit_two[v] ? s1_two_q[v] : s1_one_q[v]) & {FLITS_BITS{vc_win[v]}});
+      grant_vc    = grant_vc | (VC_BITS'(v) & {VC_BITS{grant_win[v]}});
+      grant_row   = grant_row | (s1_row_q[v] & {TILE_BITS{grant_win[v]}});
+      grant_local = grant_local | (s1_local_q[v] & {TILE_BITS{grant_win[v]}});
+      grant_two   = grant_two | (grant_win[v] & fit_two[v]);
+      grant_flits = grant_flits | (pick_flits[v] & {FLITS_BITS{grant_win[v]}});
+      drop_vc     = drop_vc | (VC_BITS'(v) & {VC_BITS{drop_win[v]}});
+      drop_row    = drop_row | (s1_row_q[v] & {TILE_BITS{drop_win[v]}});
+      drop_local  = drop_local | (s1_local_q[v] & {TILE_BITS{drop_win[v]}});
     end
-    win_two = win_two & !drop_mode;
   end
 
-  assign charge_valid = win_any && !drop_mode;
-  assign charge_vc    = win_vc;
-  assign charge_pool  = win_pool;
-  assign charge_flits = win_flits;
+  // Pool rule on the live counters
+  // The reserve is compared again with the counter of this cycle, so that the
+  // pool follows the rule exactly even when the stage 1 view missed a return.
+  // The counter arrives late, so the winner's counter is selected first and
+  // only one compare follows it.
+  logic [CREDIT_BITS-1:0] win_res;
+  logic                   win_res_cover;
+
+  always_comb begin
+    win_res = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      win_res = win_res | (cnt_res[v] & {CREDIT_BITS{grant_win[v]}});
+    end
+    win_res_cover = (win_res[CREDIT_BITS-1:FLITS_BITS] != '0)
+        || (win_res[FLITS_BITS-1:0] >= grant_flits);
+  end
+
+  logic                 win_any;
+  logic [  VC_BITS-1:0] win_vc;
+  logic [TILE_BITS-1:0] win_row;
+  logic [TILE_BITS-1:0] win_local;
+
+  assign win_any      = drop_mode ? drop_any : grant_any;
+  assign win_vc       = drop_mode ? drop_vc : grant_vc;
+  assign win_row      = drop_mode ? drop_row : grant_row;
+  assign win_local    = drop_mode ? drop_local : grant_local;
+
+  assign charge_valid = grant_any && !drop_mode;
+  assign charge_vc    = grant_vc;
+  assign charge_pool  = win_res_cover ? POOL_RESERVE : POOL_SHARED;
+  assign charge_flits = grant_flits;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charge_valid_q <= 1'b0;
+      charge_vc_q    <= '0;
+      charge_pool_q  <= 1'b0;
+      charge_flits_q <= '0;
+    end else begin
+      charge_valid_q <= charge_valid;
+      charge_vc_q    <= charge_vc;
+      charge_pool_q  <= charge_pool;
+      charge_flits_q <= charge_flits;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Grant register and pointers
@@ -261,8 +408,8 @@ module mr_col_alloc
       end
       gnt_q.vc       <= win_vc;
       gnt_q.in_local <= win_local;
-      gnt_q.two      <= win_two;
-      gnt_q.pool     <= win_pool & ~drop_mode;
+      gnt_q.two      <= grant_two & ~drop_mode;
+      gnt_q.pool     <= drop_mode ? POOL_RESERVE : charge_pool;
       gnt_q.epoch    <= epoch_q;
       gnt_q.drop     <= drop_mode;
       gnt_q.deny     <= 1'b0;
@@ -321,7 +468,7 @@ module mr_col_alloc
   logic [COUNT_BITS-1:0] old_after;
 
   assign port_fall = port_up_q && !port_up;
-  assign cur_after = cur_count_q + COUNT_BITS'(charge_valid) + COUNT_BITS'(charge_valid && win_two)
+  assign cur_after = cur_count_q + COUNT_BITS'(charge_valid) + COUNT_BITS'(charge_valid && grant_two)
       - COUNT_BITS'(done_valid && (done_epoch == epoch_q));
   assign old_after = old_count_q - COUNT_BITS'(done_valid && (done_epoch != epoch_q));
   assign flip = port_fall && (cur_after != '0);

@@ -9,12 +9,12 @@ module mr_col_chk
 ) (
     input logic                           clk,
     input logic                           rst_n,
-    input mr_lane_t     [    NUM_VCS-1:0] lane        [TILE_DIM],
-    input logic                           cflit_valid [TILE_DIM],
-    input mr_fab_flit_t                   cflit       [TILE_DIM],
-    input logic                           gnt_valid   [TILE_DIM],
-    input mr_cgnt_t                       gnt         [TILE_DIM],
-    input logic         [CREDIT_BITS-1:0] cnt_res     [ NUM_VCS],
+    input mr_lane_t     [    NUM_VCS-1:0] lane           [TILE_DIM],
+    input logic                           cflit_valid    [TILE_DIM],
+    input mr_fab_flit_t                   cflit          [TILE_DIM],
+    input logic                           gnt_valid      [TILE_DIM],
+    input mr_cgnt_t                       gnt            [TILE_DIM],
+    input logic         [CREDIT_BITS-1:0] cnt_res        [ NUM_VCS],
     input logic         [CREDIT_BITS-1:0] cnt_shared,
     input logic                           port_up,
     input logic                           charge_valid,
@@ -32,7 +32,13 @@ module mr_col_chk
     input logic                           sent_valid,
     input logic                           done_valid,
     input logic                           done_epoch,
-    input logic         [ FLITS_BITS-1:0] done_refund
+    input logic         [ FLITS_BITS-1:0] done_refund,
+    input logic         [    NUM_VCS-1:0] view_res_one,
+    input logic         [    NUM_VCS-1:0] view_res_two,
+    input logic         [    NUM_VCS-1:0] view_shared_one,
+    input logic         [    NUM_VCS-1:0] view_shared_two,
+    input logic         [ FLITS_BITS-1:0] pick_one       [ NUM_VCS],
+    input logic         [ FLITS_BITS-1:0] pick_two       [ NUM_VCS]
 );
 
   localparam int WIDE = 16;
@@ -278,6 +284,22 @@ module mr_col_chk
   ))
   else $error("%m: grant without a charge");
 
+  // Stage 2 works from counters a cycle old less the charge in flight. A
+  // return can only raise the live counter, so the view must never be above it.
+  for (genvar v = 0; v < NUM_VCS; v++) begin : gen_view_chk
+    a_view_res :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_up |-> (!view_res_one[v] || (cnt_res[v] >= CREDIT_BITS'(pick_one[v])))
+        && (!view_res_two[v] || (cnt_res[v] >= CREDIT_BITS'(pick_two[v]))))
+    else $error("%m: VC %0d reserve covers a pick in stage 2 but not in mr_tx", v);
+
+    a_view_shared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_up |-> (!view_shared_one[v] || (cnt_shared >= CREDIT_BITS'(pick_one[v])))
+        && (!view_shared_two[v] || (cnt_shared >= CREDIT_BITS'(pick_two[v]))))
+    else $error("%m: VC %0d shared pool covers a pick in stage 2 but not in mr_tx", v);
+  end
+
   a_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
       charge_valid |-> unsent_q + WIDE'(charge_flits) <= cap_q)
@@ -383,30 +405,36 @@ endmodule
 bind mr_col mr_col_chk #(
     .BLACKOUT(BLACKOUT)
 ) u_mr_col_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .lane        (col.lane),
-    .cflit_valid (col.cflit_valid),
-    .cflit       (col.cflit),
-    .gnt_valid   (col.gnt_valid),
-    .gnt         (col.gnt),
-    .cnt_res     (credit.cnt_res),
-    .cnt_shared  (credit.cnt_shared),
-    .port_up     (credit.port_up),
-    .charge_valid(credit.charge_valid),
-    .charge_vc   (credit.charge_vc),
-    .charge_pool (credit.charge_pool),
-    .charge_flits(credit.charge_flits),
-    .epoch       (credit.epoch),
-    .gnt_cap     (cfg.gnt_cap),
-    .out_valid   (out.valid),
-    .out_flit    (out.flit),
-    .out_ready   (out.ready),
-    .cur_count   (u_alloc.cur_count_q),
-    .old_count   (u_alloc.old_count_q),
-    .unsent      (u_alloc.unsent_q),
-    .sent_valid  (sent_valid),
-    .done_valid  (done_valid),
-    .done_epoch  (done_epoch),
-    .done_refund (done_refund)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .lane           (col.lane),
+    .cflit_valid    (col.cflit_valid),
+    .cflit          (col.cflit),
+    .gnt_valid      (col.gnt_valid),
+    .gnt            (col.gnt),
+    .cnt_res        (credit.cnt_res),
+    .cnt_shared     (credit.cnt_shared),
+    .port_up        (credit.port_up),
+    .charge_valid   (credit.charge_valid),
+    .charge_vc      (credit.charge_vc),
+    .charge_pool    (credit.charge_pool),
+    .charge_flits   (credit.charge_flits),
+    .epoch          (credit.epoch),
+    .gnt_cap        (cfg.gnt_cap),
+    .out_valid      (out.valid),
+    .out_flit       (out.flit),
+    .out_ready      (out.ready),
+    .cur_count      (u_alloc.cur_count_q),
+    .old_count      (u_alloc.old_count_q),
+    .unsent         (u_alloc.unsent_q),
+    .sent_valid     (sent_valid),
+    .done_valid     (done_valid),
+    .done_epoch     (done_epoch),
+    .done_refund    (done_refund),
+    .view_res_one   (u_alloc.res_one),
+    .view_res_two   (u_alloc.res_two),
+    .view_shared_one(u_alloc.shared_one),
+    .view_shared_two(u_alloc.shared_two),
+    .pick_one       (u_alloc.s1_one_q),
+    .pick_two       (u_alloc.s1_two_q)
 );

@@ -141,6 +141,7 @@ module tb_col;
   int n_cap_binds = 0;
   int n_cap_checked = 0;
   int n_zero_return = 0;
+  int n_shared_repeat = 0;
   int n_all_tiles = 0;
   int n_conserve = 0;
   int n_short = 0;
@@ -909,6 +910,9 @@ module tb_col;
             ) == p)) begin
           n_zero_return++;
         end
+        if (charge_prev && (charge_pool_prev == SHARED) && (p == SHARED)) begin
+          n_shared_repeat++;
+        end
         unsent    = unsent + n;
         fabric[p] = fabric[p] + n;
       end
@@ -1668,6 +1672,29 @@ module tb_col;
     $display(
         "check credits          : %0d returns at zero, %0d two-request grants, %0d conservation checks",
         n_zero_return, n_two, n_conserve);
+
+    // ------------------------------------------------------------------------
+    // Shared pool charged in consecutive cycles
+    // ------------------------------------------------------------------------
+    link(1'b0);
+    drain("link down");
+    set_alloc(9, 300);
+    link(1'b1);
+    wait_advertised();
+    defaults();
+    len_max      = 3;
+    cap_value    = 200;
+    count_before = n_shared_repeat;
+    for (int b = 0; b < 20; b++) begin
+      burst_now = 1'b1;
+      repeat (30) @(posedge clk);
+    end
+    drain("shared repeat");
+    if (n_shared_repeat == count_before) begin
+      fail("shared pool never charged in two cycles in a row");
+    end
+    $display("check shared repeat    : %0d shared charges right after a shared charge",
+             n_shared_repeat - count_before);
     link(1'b0);
     set_alloc(16, 384);
     link(1'b1);

@@ -163,7 +163,8 @@ into plain ports. The target fails when a unit does not synthesize, a report
 line is missing, check_setup reports a problem, or a setup or hold slack is
 negative. A run of every unit takes about 90 minutes on the 8-core
 development machine shared with other jobs, of which mr_tile_slots takes 30
-and mr_ibuf 9. The table below joins two runs (see the known issues).
+and mr_ibuf 9. The table below joins runs of two revisions (see the known
+issues).
 
 Every port has an input or output delay of 30 % of the period, with minimum
 delays of 60 ps (input) and 0 ps (output). The credit charge and the output
@@ -190,13 +191,13 @@ The results of the last run are listed below. Area includes the macros.
 | mr_ibuf | 73,746 | 18,302.3 | 7,878 | 32 | -105.6 | row.gnt[88] to u_store.u_side.rd_data[0] |
 | mr_tile_slots | 230,015 | 30,356.8 | 25,344 | 0 | 788.3 | cgnt[83] to gnt_q[0][33] |
 | mr_tile_switch | 274,108 | 36,728.5 | 43,832 | 0 | 1,073.3 | col_id[0] to g_in[7].g_cls[1].u_buf.mem[6][191] |
-| mr_col | 312,835 | 42,735.2 | 55,065 | 0 | -246.7 | credit.cnt_shared[5] to credit.charge_valid |
+| mr_col | 320,996 | 43,668.0 | 55,310 | 0 | 45.4 | credit.cnt_res[0] to credit.charge_pool |
 | mr_tx | 3,880 | 517.9 | 444 | 0 | 206.8 | credit.charge_flits[0] to pend_vc_q[0] |
 | mr_csr | 183,864 | 23,720.6 | 24,167 | 0 | 663.5 | rst_n to s_axi_bvalid |
 | mr_cong | 36,880 | 3,086.2 | 1,124 | 0 | 524.6 | cong[2].metric[6] to col_field_q[0][9] |
 
 Each unit except mr_csr and mr_cong is placed 64 times in the core. From the
-table, the core comes to about 8.6 mm2 of cells and macros, with 2,560
+table, the core comes to about 8.7 mm2 of cells and macros, with 2,560
 macros (the group tables, and the flit, sideband, link, free list,
 descriptor and wait RAMs of mr_ibuf). Placement, buffering and wires are not
 in these figures. Yosys merges the identical row banks of mr_cong into one
@@ -215,9 +216,8 @@ and in dv/known_failures.txt.
 |---|---|
 | Uniform throughput at the old grant cap | With GNT_CAP at 27, the reset value of the first plan, make perf-uniform accepted 0.842 of port capacity against 0.90 (an earlier revision, seed 1). The reset value is now 54 (doc/architecture.rst section 3.2), which gives 0.925. Software that lowers GNT_CAP below about 40 gives up throughput. |
 | Single flow below link rate | top2-flow fails. One input to one output VC reaches 0.25, 0.50 and 0.75 of link rate for 1 to 3 flits, 1.00 for 4 and 5 flits and 0.86, 0.78, 0.73 and 0.69 for 6 to 9 flits, against 0.5 for one flit and 0.9 for two and more. Up to four flits the lane loop sets the rate. A lane is granted at most every four cycles, and with two-request slots the slot never holds two ungranted requests when the allocator looks at it, so no two-request grant forms. From six flits the row buffer room loop sets it. A head waits for the room of the flits before it, and a flit on the row bus in cycle t frees room for a head on the row bus in cycle t + 5. Packets alternating between the two classes reach 0.498 for one flit, 0.92 for two and at least 0.90 for three to nine. The fix needs four-entry request slots with four outstanding requests per target, and a row buffer room return one cycle shorter or a deeper row buffer. |
-| mr_col misses its charge budget | make synth gives credit.cnt_shared[5] to credit.charge_valid a setup slack of -246.7 ps (10 charge outputs fail, total -1,952.9 ps). The counters arrive at 30 % of the period, and the stage 2 compare, eligibility, VC arbiter and charge OR take 717 ps against an output budget of 50 %. The path crosses from mr_col into the mr_tx counters with no flop between. Taken together, the mr_tx counter flop (113 ps), this logic (717 ps) and the mr_tx charge logic (730 ps) fit in the period before wires, but the path has not been timed across both units in one run. The fix, not made yet, is to compare the counters in stage 1 and clear the flag of a VC and pool charged in the previous cycle. |
 | mr_ibuf misses 425 MHz | make synth gives row.gnt[88] to u_store.u_side.rd_data[0] a setup slack of -105.6 ps. The grant arrives at 30 % of the period and goes through the dispatch choice straight into the read of the sideband RAM, a path that the same-cycle start of a chosen packet added. The grant leaves a tile flop, so the input budget is pessimistic, but the path has not been timed across the tile and mr_ibuf. |
-| Synthesis figures from two revisions | mr_rx, mr_tile_slots, mr_tile_switch, mr_col and mr_csr were synthesized before the denial, link-state and congestion changes of this release. mr_ibuf, mr_adapt, mr_vcsel, mr_route and mr_tx were synthesized again afterwards. |
+| Synthesis figures from two revisions | mr_rx, mr_tile_slots, mr_tile_switch and mr_csr were synthesized before the denial, link-state and congestion changes of this release. mr_ibuf, mr_adapt, mr_vcsel, mr_route, mr_col and mr_tx were synthesized again afterwards, mr_col and mr_tx last, after the allocator moved its credit compares into stage 1. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
 | Order check skips moved packets | A packet that moves to its alternate route may leave after younger packets of its input VC (doc/interface.rst section 10). The scoreboard cannot tell a moved packet from one routed Valiant at its head, so it does not check the order of a pair in which either packet leaves on a route that only Valiant allows. Ordered packets are always checked. |
 | Generate-loop history in assertions | Verilator 5.052 shares $past and \|=> between the instances of a generate loop. mr_cong_chk keeps its per-port history in flops for that reason, but the per-port $stable and \|=> properties of mr_top_chk have not been audited for it and may check less than they state. |
