@@ -41,7 +41,8 @@ UNIT_TEST = [
     ("rtl/mr_adapt", "unit-rx"),
     ("rtl/mr_vcsel", "unit-rx"),
     ("rtl/mr_csr", "unit-csr"),
-    ("rtl/mr_top", "top-random-td2"),
+    ("rtl/mr_cong", "top2-cong-field"),
+    ("rtl/mr_top", "top2-random"),
 ]
 
 
@@ -69,12 +70,14 @@ def mutate(line):
     return None
 
 
-def candidates(files):
+def candidates(files, pattern=None):
     for name in files:
         with open(name) as handle:
             for number, line in enumerate(handle, 1):
                 line = line.rstrip("\n")
                 if skip(line) or mutate(line) is None:
+                    continue
+                if pattern and not re.search(pattern, code_part(line)):
                     continue
                 kind = "control" if CONTROL.search(code_part(line)) else "data"
                 print(f"{name}\t{number}\t{kind}")
@@ -83,12 +86,14 @@ def candidates(files):
 def row(ident, name, number, kind):
     with open(name) as handle:
         line = handle.read().split("\n")[int(number) - 1]
-    test = next((t for prefix, t in UNIT_TEST if name.startswith(prefix)), "top-random-td2")
+    test = next((t for prefix, t in UNIT_TEST if name.startswith(prefix)), "top2-random")
     print(f"{ident}\t{name}\t{number}\t{kind}\t{line.strip()}\t{mutate(line).strip()}\t{test}")
 
 
 if __name__ == "__main__":
-    if sys.argv[1] == "candidates":
+    if sys.argv[1] == "candidates" and sys.argv[2] == "--match":
+        candidates(sys.argv[4:], sys.argv[3])
+    elif sys.argv[1] == "candidates":
         candidates(sys.argv[2:])
     elif sys.argv[1] == "row":
         row(*sys.argv[2:6])
