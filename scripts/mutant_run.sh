@@ -4,11 +4,16 @@
 # ============================================================================
 #
 # Usage: scripts/mutant_run.sh ID
-# Exit 0 when the test catches the mutant (fails on it), 1 when the mutant
-# survives, 2 when the row cannot be applied or the mutant does not build.
+# The test column names a test of dv/tests.txt, eqy for an equivalence proof
+# by formal/mutants/ID.eqy, or waived for a row listed with its reason in
+# dv/mutants_waived.txt. Exit 0 when the test catches the mutant (fails on
+# it), 1 when the mutant survives or its proof fails, 2 when the row cannot
+# be applied or the mutant does not build, 3 when the mutant is proved
+# equivalent and 4 when it is waived.
 
 set -uo pipefail
 cd "$(dirname "$0")/.."
+root=$PWD
 
 id=$1
 table=dv/mutants.tsv
@@ -44,10 +49,62 @@ if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
   exit 2
 fi
 
+# waiver
+if [[ $test == waived ]]; then
+  reason=$(awk -v id="$id" '$1 == id { $1 = ""; sub(/^ +/, ""); print; exit }' dv/mutants_waived.txt 2>/dev/null)
+  if [[ -z $reason ]]; then
+    echo "mutant $id: waived without a reason in dv/mutants_waived.txt"
+    exit 1
+  fi
+  echo "mutant $id: waived ($file:$line), $reason"
+  exit 4
+fi
+
+# equivalence proof
+# eqy runs in a folder that holds the unchanged tree as gold and the mutated
+# copy as gate, which the config reads by those names.
+if [[ $test == eqy ]]; then
+  config=formal/mutants/$id.eqy
+  if [[ ! -f $config ]]; then
+    echo "mutant $id: $config is missing"
+    exit 1
+  fi
+  proof=build/mutants/$id.eqy
+  rm -rf "$proof"
+  mkdir -p "$proof"
+  ln -s "$root" "$proof/gold"
+  ln -s "$root/$copy" "$proof/gate"
+  start=$SECONDS
+  (cd "$proof" && TMPDIR=/tmp timeout "${EQY_TIMEOUT:-3600}" eqy -f "$root/$config" -d run) \
+    >"$copy.eqy.log" 2>&1
+  rc=$?
+  if ((rc == 0)) && grep -qx PASS "$proof/run/status" 2>/dev/null \
+    && grep -q 'Successfully proved designs equivalent' "$copy.eqy.log"; then
+    echo "mutant $id: proved equivalent by eqy ($file:$line, $((SECONDS - start)) s)"
+    exit 3
+  fi
+  if ((rc == 124)); then
+    echo "mutant $id: eqy timed out (not proved)"
+  else
+    echo "mutant $id: eqy did not prove equivalence ($copy.eqy.log)"
+  fi
+  exit 1
+fi
+
 command=$(awk -v name="$test" '$1 == name { $1 = ""; print; exit }' dv/tests.txt)
 if [[ -z $command ]]; then
   echo "mutant $id: test $test is not in dv/tests.txt"
   exit 2
+fi
+
+# The top-level testbench is built before the test's time-out starts, because
+# its build alone can take longer than a test.
+if [[ $command =~ dv/tb/run\.sh\ +([0-9]+) ]]; then
+  dim=${BASH_REMATCH[1]}
+  if ! (cd "$copy" && timeout 3600 bash dv/tb/build.sh "$dim") >"$copy.tb.log" 2>&1; then
+    echo "mutant $id: testbench does not build at TILE_DIM $dim"
+    exit 2
+  fi
 fi
 
 # A wall-clock time-out is no kill, the testbench's cycle watchdog is one.

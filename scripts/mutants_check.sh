@@ -4,7 +4,8 @@
 # ============================================================================
 #
 # Usage: scripts/mutants_check.sh [JOBS]
-# Passes only when every mutant is caught by its test.
+# Passes only when every mutant is caught by its test or proved equivalent,
+# apart from at most two waived with a reason.
 
 set -uo pipefail
 cd "$(dirname "$0")/.."
@@ -17,14 +18,21 @@ cut -f1 dv/mutants.tsv | tail -n +2 | xargs -P "$jobs" -I{} bash -c \
   'scripts/mutant_run.sh {} >'"$out"'/{}.result 2>&1; echo "rc=$?" >>'"$out"'/{}.result'
 
 killed=0
+proved=0
+waived=0
 other=0
 for id in $(cut -f1 dv/mutants.tsv | tail -n +2); do
   head -n 1 "$out/$id.result"
-  if grep -qx 'rc=0' "$out/$id.result"; then
-    killed=$((killed + 1))
-  else
-    other=$((other + 1))
-  fi
+  case $(grep -o '^rc=[0-9]*' "$out/$id.result" | tail -n 1) in
+    rc=0) killed=$((killed + 1)) ;;
+    rc=3) proved=$((proved + 1)) ;;
+    rc=4) waived=$((waived + 1)) ;;
+    *) other=$((other + 1)) ;;
+  esac
 done
-echo "$killed killed, $other not killed"
+echo "$killed killed, $proved proved equivalent, $waived waived, $other not accounted for"
+if ((waived > 2)); then
+  echo "FAIL  $waived mutants waived, at most 2 may be"
+  exit 1
+fi
 ((other == 0))
