@@ -1082,6 +1082,36 @@ module tb_csr;
     check_counters();
   endtask
 
+  // ==========================================================================
+  // Error log, several busy ports of one tile row
+  // ==========================================================================
+  // Three ports of the first row raise one event each per cycle for five
+  // cycles. The log has room for all fifteen, so none may be lost.
+  task automatic test_errlog_row_share();
+    localparam int BUSY_PORTS = 3;
+    localparam int BUSY_CYCLES = 5;
+    int unsigned count;
+    logic [31:0] status;
+    int unsigned lost_before;
+
+    $display("-- error log, %0d busy ports of one row", BUSY_PORTS);
+    read_ok(A_ERRLOG_STATUS, status);
+    check(status[7:0] == 0, $sformatf("row share: log holds %0d entries at the start", status[7:0]));
+    lost_before = 32'(status[31:16]);
+
+    for (int t = 0; t < BUSY_CYCLES; t++) begin
+      for (int p = 0; p < BUSY_PORTS; p++) begin
+        set_event(p, 0, EV_LINK_ERR, 3'(t));
+      end
+      pulse();
+    end
+
+    cycles(30);
+    drain_log(count);
+    check(count == BUSY_PORTS * BUSY_CYCLES && lost_seen == lost_before, $sformatf(
+          "row share: %0d logged, %0d lost", count, lost_seen - lost_before));
+  endtask
+
   // --------------------------------------------------------------------------
   // Interrupt
   // --------------------------------------------------------------------------
@@ -1306,6 +1336,7 @@ module tb_csr;
     test_port_status();
     test_tables();
     test_errlog();
+    test_errlog_row_share();
     test_irq();
     test_bus();
     test_counters();
