@@ -1127,6 +1127,39 @@ module tb_tile;
     end
   endtask
 
+  // ==========================================================================
+  // Grant return arbiter contract
+  // ==========================================================================
+  // The age arbiter proofs hold in the grant return only if a VC arbiter moves
+  // its pointer for the grant that leaves in that cycle and for no other.
+  // Sampled at the clock edge, so the values are those the arbiters see.
+  int cov_vc_arb_passed = 0;
+
+  for (genvar i = 0; i < TILE_DIM; i++) begin : g_vc_arb_check
+    for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_out
+      for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+        always @(posedge clk) begin
+          if (rst_n && dut.u_slots.g_ret[i].g_out[lo].u_vc_arb.served[v]) begin
+            if (dut.u_slots.g_ret[i].g_out[lo].u_vc_arb.update
+                != dut.u_slots.slot_forward[i][lo][v]) begin
+              fail($sformatf(
+                   "input %0d output %0d VC %0d: grant return arbiter update %0b, grant taken %0b",
+                   i,
+                   lo,
+                   v,
+                   dut.u_slots.g_ret[i].g_out[lo].u_vc_arb.update,
+                   dut.u_slots.slot_forward[i][lo][v]
+                   ));
+            end
+            if (!dut.u_slots.slot_forward[i][lo][v]) begin
+              cov_vc_arb_passed++;
+            end
+          end
+        end
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Run
   // --------------------------------------------------------------------------
@@ -1342,6 +1375,7 @@ module tb_tile;
     require("full nine-flit buffers", cov_nine, 20);
     require("channel bubbles", cov_gap, 20);
     require("heads held for room", cov_room_block, 20);
+    require("grant return picks passed over", cov_vc_arb_passed, 20);
 
     if (errors != 0) $fatal(1, "tb_tile: %0d errors", errors);
     $display("PASS tb_tile TILE_DIM=%0d", TILE_DIM);
