@@ -18,3 +18,11 @@ verilator --binary --timing --assert --x-initial unique --x-assign unique \
   dv/unit/rx/tb_rx.sv
 
 "$build/tb_rx" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed"
+
+# output level table of mr_vcsel
+verilator --binary --timing --assert --x-initial unique --x-assign unique \
+  -j 2 -Wno-fatal +define+MR_TILE_DIM=2 \
+  --Mdir "$build/vcsel" --top-module tb_vcsel -o tb_vcsel \
+  -f rtl/mr_if.f rtl/mr_vcsel.sv rtl/chk/mr_vcsel_chk.sv dv/unit/rx/tb_vcsel.sv
+
+"$build/vcsel/tb_vcsel" +verilator+rand+reset+2 +verilator+seed+"$seed"
