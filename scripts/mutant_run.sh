@@ -78,7 +78,7 @@ if [[ $test == eqy ]]; then
   (cd "$proof" && TMPDIR=/tmp timeout "${EQY_TIMEOUT:-3600}" eqy -f "$root/$config" -d run) \
     >"$copy.eqy.log" 2>&1
   rc=$?
-  if ((rc == 0)) && grep -qx PASS "$proof/run/status" 2>/dev/null \
+  if ((rc == 0)) && [[ -f $proof/run/PASS ]] \
     && grep -q 'Successfully proved designs equivalent' "$copy.eqy.log"; then
     echo "mutant $id: proved equivalent by eqy ($file:$line, $((SECONDS - start)) s)"
     exit 3
@@ -107,8 +107,9 @@ if [[ $command =~ dv/tb/run\.sh\ +([0-9]+) ]]; then
   fi
 fi
 
-# A wall-clock time-out is no kill, the testbench's cycle watchdog is one.
-(cd "$copy" && timeout 900 bash -c "$command") >"$copy.test.log" 2>&1
+# A wall-clock time-out (MUTANT_TIMEOUT seconds, 900 by default) is no kill,
+# the testbench's cycle watchdog is one.
+(cd "$copy" && timeout "${MUTANT_TIMEOUT:-900}" bash -c "$command") >"$copy.test.log" 2>&1
 rc=$?
 if ((rc == 124)); then
   echo "mutant $id: test $test timed out (no kill)"
