@@ -1085,8 +1085,9 @@ module tb_csr;
   // ==========================================================================
   // Error log, several busy ports of one tile row
   // ==========================================================================
-  // Three ports of the first row raise one event each per cycle for five
-  // cycles. The log has room for all fifteen, so none may be lost.
+  // Ports 0 to 2 raise one event each per cycle for five cycles, which puts
+  // three busy ports in one row from TILE_DIM 4 up. The log has room for all
+  // fifteen, so none may be lost.
   task automatic test_errlog_row_share();
     localparam int BUSY_PORTS = 3;
     localparam int BUSY_CYCLES = 5;
