@@ -86,8 +86,8 @@ The following is built and tested in this release.
 
 ## Build and test
 
-The EDA tools (Verilator, slang, Yosys, Verible, Icarus Verilog, SymbiYosys)
-must be on PATH. The test command is
+The EDA tools (Verilator, slang, Yosys, Verible, Icarus Verilog, SymbiYosys,
+eqy) must be on PATH. The test command is
 
 ```
 make ci
@@ -120,6 +120,63 @@ all build processes, sampled every second.
 The time was taken while other builds shared the machine. A full-size run
 simulates about 20 to 30 cycles per second, so the requirement figures are
 measured with the make targets below and are not part of the test list.
+
+## Mutant check
+
+The rows of dv/mutants.tsv are deliberate test bugs. Each is a one-line
+fault that scripts/mutant_run.sh applies to a copy of the tree, never to rtl/
+itself, before it runs the test named in the row. The row is killed when that
+test fails on the copy. A row whose test reads eqy is instead proved
+equivalent to the design by the eqy config formal/mutants/ID.eqy, and a row
+whose test reads waived is listed with its reason in dv/mutants_waived.txt.
+At most two rows may be waived. scripts/mutants_check.sh runs the whole table
+and is the mutants entry of dv/tests.txt.
+
+scripts/mutants_draw.sh draws the lines with shuf and takes each fault from a
+fixed list of operators. The seed of the first draw, M01 to M30, was not
+recorded. M31 to M44 were drawn with seed 2 by the command below, in which
+the pattern after a count keeps only the denial lines of the tile and the
+window. mr_cong has no control line, so mr_col_load took its control row.
+
+```
+scripts/mutants_draw.sh 2 mr_cong:2 mr_col_load:3 mr_ibuf_free:3 mr_tx_metric:2 \
+  'mr_tile_slot:2:deny|cancel' 'mr_ibuf_window:2:deny|cancel|expire|reroute_timeout'
+```
+
+In this release the fourteen new rows and the six rows that had survived
+were run one at a time with scripts/mutant_run.sh, at most three at once, on
+the shared development machine. Their outcomes are listed in the following
+table. The other 24 rows were killed in earlier runs and were not run again.
+Because the machine was heavily loaded, M07, M21, M30, M35, M37 and M38 ran
+with MUTANT_TIMEOUT at 3000 s. No full run of scripts/mutants_check.sh was
+made.
+
+| Row | Unit | Test or proof | Outcome |
+|---|---|---|---|
+| M04 | mr_ibuf_route | waived | Waived, the window reads enter_fresh only with enter_routed, which implies it |
+| M07 | mr_tile_slots | unit-tile | Killed, a grant return VC arbiter moves its pointer for a grant that stays |
+| M12 | mr_col_alloc | eqy | Proved equivalent |
+| M21 | mr_csr_rrarb | unit-csr | Killed at TILE_DIM 4, one of fifteen events from three ports of a row is lost |
+| M24 | mr_route | waived | Waived, the extra read only reaches results that are not valid |
+| M30 | mr_vcsel | unit-rx | Killed by the level table test, an output with role off gives NO_LEVEL |
+| M31 | mr_cong | top2-cong-field | Killed, metric copy assertion |
+| M32 | mr_cong | top2-cong-field | Killed, field assertion |
+| M33 | mr_col_load | unit-col | Killed |
+| M34 | mr_col_load | eqy | Proved equivalent |
+| M35 | mr_col_load | unit-col | Killed |
+| M36 | mr_ibuf_free | unit-ibuf | Killed |
+| M37 | mr_ibuf_free | unit-ibuf | Killed |
+| M38 | mr_ibuf_free | unit-ibuf | Killed |
+| M39 | mr_tx_metric | unit-col | Killed |
+| M40 | mr_tx_metric | unit-col | Killed |
+| M41 | mr_tile_slots | unit-tile | Killed |
+| M42 | mr_tile_slot | unit-tile | Killed |
+| M43 | mr_ibuf_window | unit-ibuf | Killed |
+| M44 | mr_ibuf_window | unit-ibuf | Killed |
+
+The M34 proof feeds mr_col_load from lane registers that reset empty, as the
+tile lanes do (formal/mutants/col_load_env.sv), because the fault is only
+harmless when no lane is valid in the first cycle after reset.
 
 ## Measured results
 
@@ -223,7 +280,7 @@ and in dv/known_failures.txt.
 | Generate-loop history in assertions | Verilator 5.052 shares $past and \|=> between the instances of a generate loop. mr_cong_chk keeps its per-port history in flops for that reason, but the per-port $stable and \|=> properties of mr_top_chk have not been audited for it and may check less than they state. |
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
-| Six mutants survive, new units have none | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. mr_cong, mr_tx_metric, mr_col_load, mr_ibuf_free and the denial logic have no rows in the table yet. |
+| Two mutants waived | M04 and M24 of dv/mutants.tsv are waived, with their reasons in dv/mutants_waived.txt. M04 is equivalent by reading of the RTL, but its eqy proof across mr_ibuf_route and mr_ibuf_window did not finish within 40 minutes. M24 would need the route pipeline and mr_ibuf in one proof. The whole table has not been run by scripts/mutants_check.sh since M31 to M44 were drawn. |
 | Missing tests | A hot spot with a late-starting input (review S3) and top-level tests at TILE_DIM 4 and 8 are not in the test list. A full-size test does not fit in it, because the full-size build alone takes about an hour. |
 | No layout or coverage | make pnr and the coverage target are not set up. |
 
