@@ -20,3 +20,12 @@ verilator --binary --timing --assert --x-initial unique --x-assign unique \
 
 "$build/tb_rx" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
   +verilator+coverage+file+"$build/coverage.dat"
+
+# output level table of mr_vcsel
+verilator --binary --timing --assert --x-initial unique --x-assign unique \
+  -j 2 -Wno-fatal +define+MR_TILE_DIM=2 ${VERILATOR_FLAGS:-} \
+  --Mdir "$build/vcsel" --top-module tb_vcsel -o tb_vcsel \
+  -f rtl/mr_if.f rtl/mr_vcsel.sv rtl/chk/mr_vcsel_chk.sv dv/unit/rx/tb_vcsel.sv
+
+"$build/vcsel/tb_vcsel" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  +verilator+coverage+file+"$build/vcsel/coverage.dat"

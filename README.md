@@ -86,8 +86,8 @@ The following is built and tested in this release.
 
 ## Build and test
 
-The EDA tools (Verilator, slang, Yosys, Verible, Icarus Verilog, SymbiYosys)
-must be on PATH. The test command is
+The EDA tools (Verilator, slang, Yosys, Verible, Icarus Verilog, SymbiYosys,
+eqy) must be on PATH. The test command is
 
 ```
 make ci
@@ -122,6 +122,63 @@ all build processes, sampled every second.
 The time was taken while other builds shared the machine. A full-size run
 simulates about 20 to 30 cycles per second, so the requirement figures are
 measured with the make targets below and are not part of the test list.
+
+## Mutant check
+
+The rows of dv/mutants.tsv are deliberate test bugs. Each is a one-line
+fault that scripts/mutant_run.sh applies to a copy of the tree, never to rtl/
+itself, before it runs the test named in the row. The row is killed when that
+test fails on the copy. A row whose test reads eqy is instead proved
+equivalent to the design by the eqy config formal/mutants/ID.eqy, and a row
+whose test reads waived is listed with its reason in dv/mutants_waived.txt.
+At most two rows may be waived. scripts/mutants_check.sh runs the whole table
+and is the mutants entry of dv/tests.txt.
+
+scripts/mutants_draw.sh draws the lines with shuf and takes each fault from a
+fixed list of operators. The seed of the first draw, M01 to M30, was not
+recorded. M31 to M44 were drawn with seed 2 by the command below, in which
+the pattern after a count keeps only the denial lines of the tile and the
+window. mr_cong has no control line, so mr_col_load took its control row.
+
+```
+scripts/mutants_draw.sh 2 mr_cong:2 mr_col_load:3 mr_ibuf_free:3 mr_tx_metric:2 \
+  'mr_tile_slot:2:deny|cancel' 'mr_ibuf_window:2:deny|cancel|expire|reroute_timeout'
+```
+
+In this release the fourteen new rows and the six rows that had survived
+were run one at a time with scripts/mutant_run.sh, at most three at once, on
+the shared development machine. Their outcomes are listed in the following
+table. The other 24 rows were killed in earlier runs and were not run again.
+Because the machine was heavily loaded, M07, M21, M30, M35, M37 and M38 ran
+with MUTANT_TIMEOUT at 3000 s. No full run of scripts/mutants_check.sh was
+made.
+
+| Row | Unit | Test or proof | Outcome |
+|---|---|---|---|
+| M04 | mr_ibuf_route | waived | Waived, the window reads enter_fresh only with enter_routed, which implies it |
+| M07 | mr_tile_slots | unit-tile | Killed, a grant return VC arbiter moves its pointer for a grant that stays |
+| M12 | mr_col_alloc | eqy | Proved equivalent |
+| M21 | mr_csr_rrarb | unit-csr | Killed at TILE_DIM 4, one of fifteen events from three ports of a row is lost |
+| M24 | mr_route | waived | Waived, the extra read only reaches results that are not valid |
+| M30 | mr_vcsel | unit-rx | Killed by the level table test, an output with role off gives NO_LEVEL |
+| M31 | mr_cong | top2-cong-field | Killed, metric copy assertion |
+| M32 | mr_cong | top2-cong-field | Killed, field assertion |
+| M33 | mr_col_load | unit-col | Killed |
+| M34 | mr_col_load | eqy | Proved equivalent |
+| M35 | mr_col_load | unit-col | Killed |
+| M36 | mr_ibuf_free | unit-ibuf | Killed |
+| M37 | mr_ibuf_free | unit-ibuf | Killed |
+| M38 | mr_ibuf_free | unit-ibuf | Killed |
+| M39 | mr_tx_metric | unit-col | Killed |
+| M40 | mr_tx_metric | unit-col | Killed |
+| M41 | mr_tile_slots | unit-tile | Killed |
+| M42 | mr_tile_slot | unit-tile | Killed |
+| M43 | mr_ibuf_window | unit-ibuf | Killed |
+| M44 | mr_ibuf_window | unit-ibuf | Killed |
+
+The M34 proof feeds mr_col_load from lane registers that reset empty, as the
+tile lanes do (formal/mutants/col_load_env.sv), because the fault is only
+harmless when no lane is valid in the first cycle after reset.
 
 ## Measured results
 
@@ -316,7 +373,7 @@ and in dv/known_failures.txt.
 | Generate-loop history in assertions | Verilator 5.052 keeps one history per module for each operand text of $past, $stable, $changed, $rose and $fell, and for the antecedent of a \|=> with a one-cycle consequent. When such an operand names only signals declared inside a generate block, every copy of the block (and every other block that declares the same names) reads the history of the first copy, and the other copies miss failures and report false ones. An operand with a genvar index (out_valid[p]), \|-> ##1, sequences, repetitions and checkers placed or bound once per port keep a history per copy. An audit of rtl/chk, backed by a standalone Verilator test of these forms with the flags of the unit and top-level testbenches and by the generated model of the TILE_DIM 2 top, found no affected property. The per-port properties a_link_reset_hold and a_out_hold of mr_top_chk and a_res_down of mr_tx_chk now keep their history in flops, as mr_cong_chk does, so that a local operand added later cannot break them. mr_col_chk, mr_ibuf_chk, mr_ibuf_deny_chk, mr_tile_slots_chk, mr_tile_deny_chk and mr_tile_switch_chk have no affected property and were not changed (a_blackout of mr_col_chk reads a local signal, but in a repetition). A new per-copy property must keep its history in flops. |
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
-| Six mutants survive, new units have none | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. mr_cong, mr_tx_metric, mr_col_load, mr_ibuf_free and the denial logic have no rows in the table yet. |
+| Two mutants waived | M04 and M24 of dv/mutants.tsv are waived, with their reasons in dv/mutants_waived.txt. M04 is equivalent by reading of the RTL, but its eqy proof across mr_ibuf_route and mr_ibuf_window did not finish within 40 minutes. M24 would need the route pipeline and mr_ibuf in one proof. The whole table has not been run by scripts/mutants_check.sh since M31 to M44 were drawn. |
 | Late input passed by younger requests | hotspot-late fails at TILE_DIM 4 with seeds 1 to 3, which give the same figures. Inputs 1 to 14 send 9-flit packets to output 0 from the start and input 15 joins after 5,000 cycles. Its first head should leave behind the GNT_CAP flits already granted and one packet of each other input, about 22 heads, within 208 cycles. It leaves after 257 cycles behind 28 heads, and its second head waits 234 cycles. Inputs 12 to 14, which share its tile, send one, one and two packets ahead of it, but every input of tile rows 0 to 2 sends two or three. Inputs 6 and 10 send a packet ahead of it whose predecessor left output 0 more than 130 cycles after the late head arrived, so the late request appears to lose at the allocator to requests of other tiles that are younger by the rule of doc/architecture.rst section 5. The full-size run has not shown yet how far this goes past 640 cycles. |
 | Missing tests | The hot spot with a late-starting input (review S3) is in the test list only at TILE_DIM 2 (top2-hotspot-late), where it cannot tell the ages of review S3 from the fixed ones. hotspot-late was run once at TILE_DIM 4, and make perf-hotspot-late has not been run at full size. Other top-level tests at TILE_DIM 4 and 8 are not in the test list either. A full-size test does not fit in it, because the full-size build alone takes about an hour. |
 | No layout | make pnr is not set up. |
