@@ -122,20 +122,30 @@ Every input has its own row interface, seen by the tiles of its row. A request
 goes to the tile in the column of its output (out_port mod TILE_DIM), which
 ignores requests for other columns. A request names the output, output VC,
 payload length and a tag. The tag is the input VC in its upper three bits and
-the window place in its lower two. A request with cancel set asks the tile to
+the window place in its lower three. A request with cancel set asks the tile to
 deny the earlier request with the same output, VC and tag (section 3.5).
+
+The tile keeps one request slot per (input, output, VC). A slot holds up to
+REQ_SLOT_DEPTH (4) requests in request order, granted ones first.
 
 Each tile returns at most one grant per cycle to each input of its row, in
 element c of gnt. A grant names one or two tags (two set), with the pool that
-was charged, the epoch and the drop and deny flags. Two tags in one grant are the two
-oldest requests of one slot, in request order.
+was charged, the epoch and the drop and deny flags. Two tags in one grant are
+the two oldest ungranted requests of one slot, in request order.
 
 A flit on the row bus goes to the tile in column flit_col, into the row buffer
 of its class (vc bit 2). Before a head goes out, the input holds room for the
 whole packet (length + 1 flits) in that row buffer. The tile pulses
 room_ret[c][class] once for every flit that leaves that row buffer. Room
-counters start at ROW_BUF_FLITS after reset. A packet that ends short refunds
-its unused room inside mr_ibuf.
+counters start at ROW_BUF_FLITS (13) after reset. A packet that ends short
+refunds its unused room inside mr_ibuf.
+
+A flit on the row bus in cycle t that leaves the row buffer at once frees
+room for a head on the row bus in cycle t + 5. A row buffer of one maximum
+packet would therefore hold back a single flow of long packets, because the
+last four flits of a packet are still counted when the next head is due. The
+row buffer holds one maximum packet plus these four flits, so a flow of
+9-flit packets runs at link rate. It never holds two whole maximum packets.
 
 2.4 Column lanes and channels (mr_col_if)
 -----------------------------------------
@@ -144,7 +154,15 @@ For each local output and each VC a tile presents one lane: the oldest request
 of that VC for that output among its inputs' slots. The lane names the input,
 the length of the slot's first ungranted request, whether a second ungranted
 request is present and its length, whether another input of the tile also has
-a request for that output and VC (contended), and the request's age.
+a request for that output and VC (contended), and the request's age. The
+requests behind the second are not shown. A second request is offered only
+while no grant of the slot waits for return to the input, so a two-request
+grant always takes the first two entries of the slot.
+
+A second request on the request bus in cycle r is shown as present from cycle
+r + 1, one cycle before it is in the slot. An input sends one request per
+cycle, so if the second request showed only at r + 2 like the first, the
+first grant of every flow would cover a single request.
 
 Timing of a lane is fixed, because the allocator's blackout (section 3.2)
 depends on it. A request seen on the request bus in cycle r shows on the lane
@@ -215,13 +233,30 @@ used by both directions.
 3.1 Request window
 ------------------
 
-Every input VC has a window of its WINDOW_K oldest packets that have not been
-dispatched or dropped. A routed window packet requests once. Requests leave
-one per cycle, oldest first, under two rules that keep order and slot room.
-A packet may not request while an older packet of the same input VC for the
-same output and output VC has not requested. A packet may not request while
-two packets of this input for the same output and output VC are requested and
-not yet granted, because a tile slot holds two requests.
+Every input VC has a window of its WINDOW_K (8) oldest packets that have not
+been dispatched or dropped. A routed window packet requests once, at the
+earliest in the cycle after it enters the window, gets its route result or
+moves to its alternate. Requests leave one per cycle, oldest first, under two
+rules that keep order and slot room. A packet may not request while an older
+packet of the same input VC for the same output and output VC has not
+requested. A packet may not request while four packets of this input for the
+same output and output VC are requested and not yet granted, because a tile
+slot holds four requests. The count includes the request on the bus, so
+requests for one target may leave in consecutive cycles. A grant stops
+counting in the cycle it is on gnt.
+
+A single flow of 1-flit packets sets these depths. A lane is granted at most
+every four cycles (section 3.2), so half a packet per cycle needs a
+two-request grant every four cycles. The slot must hold both requests when
+the allocator looks at the lane and receive the next two before the next
+look, so it holds up to four. The window sees a grant one cycle after the
+slot, so a grant leaves the count as soon as it is on gnt. Counted one cycle
+later, it would hold back the requests for the next two-request grant. A
+window place turns over in about ten cycles at this rate (fill, request, the wait for a
+two-request grant, dispatch and refill), so half a packet per cycle needs
+more than four places. WINDOW_K is 8 because the tag holds the place in
+whole bits. With WINDOW_K at 4 the flow reached 0.39 of the link rate in the
+unit-ibuf flow phase.
 
 3.2 Allocation
 --------------
@@ -232,9 +267,9 @@ ages. A lane that lacks credits blocks younger lanes of the same VC, so a
 younger request of a VC is never granted while an older one waits. Among VCs
 with a grantable request the oldest wins.
 
-A grant covers the first request of the lane, or both requests of the slot
-when the second is present, no other lane of that VC is valid, the lane is not
-contended and the credits cover both. The whole grant is charged to one pool:
+A grant covers the first ungranted request of the lane's slot, or the first
+two when a second is present, no other lane of that VC is valid, the lane is
+not contended and the credits cover both. The whole grant is charged to one pool:
 the VC's reserve when its counter covers all of the granted flits, otherwise
 the shared pool. A grant is issued only while the granted and unsent flits of
 the output plus the new grant do not exceed the cap register (never below 18).
@@ -294,8 +329,8 @@ keeps its lane. Younger requests behind it, in the same slot or at other
 inputs of the same tile, are cancelled by their own inputs, so they are
 denied without ever being shown on the lane.
 
-The tile takes a cancel only for an ungranted request in its slot, first or
-second entry. A cancel for any other tag is ignored, because the grant of that
+The tile takes a cancel only for an ungranted request in its slot, at any of
+its entries. A cancel for any other tag is ignored, because the grant of that
 request is then already on its way to the input. From the cycle after the
 cancel the slot is taken off its lane. A lane seen by the allocator in cycle
 L can still produce a column grant in cycle L + 2 (section 3.2), so the slot
@@ -304,8 +339,9 @@ grant that arrives during the hold is applied as usual, and a cancelled entry
 that it covers is granted, not denied. After the hold the first cancelled
 entry that is still ungranted becomes a grant with deny set that names its
 tag, one entry per cycle, and returns to the input like any other grant. A
-denied second entry moves ahead of the first, which stays the first
-ungranted request and keeps its age. A cancel that arrives while the slot is
+denied entry behind the first ungranted request moves ahead of it, and the
+entries between move back by one. The first ungranted request therefore
+stays first and keeps its age. A cancel that arrives while the slot is
 off its lane joins the hold that is running. The slot returns to its lane in
 the cycle after its last cancelled entry is decided.
 
@@ -335,8 +371,8 @@ Denial on gnt at the input, packet moved       q + REROUTE_TIMEOUT + 6
 Request on the alternate, at the earliest      q + REROUTE_TIMEOUT + 8
 =============================================  ==========================
 
-A second cancelled entry of the same slot is decided one cycle after the
-first. A cancel that joins a running hold is decided when that hold ends,
+Further cancelled entries of the same slot are decided one per cycle after
+the first. A cancel that joins a running hold is decided when that hold ends,
 up to three cycles earlier than listed.
 
 On a denial the input moves the packet to its alternate. out_port and out_vc
@@ -450,8 +486,9 @@ Switch, endpoint        port      Flops, two banks
 tables
 Valiant slots           port      Flops, two of group, entry and bank
 Hysteresis bits         port      Flops, one per output port
-Request slots           tile      Flops, two requests per (input, output, VC)
-Row buffers             tile      Flops, one FIFO per (input, class)
+Request slots           tile      Flops, four requests per (input, output, VC)
+Row buffers             tile      Flops, one FIFO of 13 flits per (input,
+                                  class)
 Column buffers          output    Flops, one FIFO per (tile row, class)
 ======================  ========  ==========================================
 

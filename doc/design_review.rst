@@ -44,10 +44,10 @@ yet says so, and the gap is also in the known-issues list of the README.
      - One endpoint streams one-flit packets to one output VC. One
        outstanding request and a six-cycle loop give 17 % of link rate.
      - major
-     - A slot holds two requests and one grant may cover both. The window
-       holds four packets per VC.
-     - top2-flow, which fails (known issue): 2-flit packets reach 0.50 of
-       link rate.
+     - A slot holds four requests and one grant may cover the first two.
+       The window holds eight packets per VC, and a second request shows on
+       the lane one cycle after the request bus.
+     - top2-flow. unit-ibuf (one flow under the lane timing).
    * - R4
      - A neighbor's congestion field stays at its last high value because no
        credit is due, so idle traffic keeps going nonminimal.
@@ -175,10 +175,10 @@ cases. They are entered here as they were settled in the design.
        inputs of that tile are never presented and never denied.
      - critical
      - The tile, not the allocator, denies timed-out requests that have an
-       alternate, including second entries of a slot and requests that are
+       alternate, including later entries of a slot and requests that are
        not presented.
-     - unit-tile (denials of second entries and of requests that no lane
-       shows), unit-ibuf (cancels behind a request without an alternate).
+     - unit-tile (denials of second, third and fourth entries and of
+       requests that no lane shows), unit-ibuf (cancels behind a request without an alternate).
    * - S3
      - Ages that start at window entry make a late input's first packet
        younger than about 244 packets of other inputs, so it waits about

@@ -48,7 +48,6 @@ module mr_ibuf
   logic         [   LEN_BITS-1:0] enter_length;
   logic                           enter_routed;
   mr_route_t                      enter_route;
-  logic                           enter_fresh;
   logic                           result_valid;
   logic         [  SLOT_BITS-1:0] result_slot;
   mr_route_t                      result_route;
@@ -131,7 +130,6 @@ module mr_ibuf
       .enter_length(enter_length),
       .enter_routed(enter_routed),
       .enter_route (enter_route),
-      .enter_fresh (enter_fresh),
       .result_valid(result_valid),
       .result_slot (result_slot),
       .result_route(result_route)
@@ -149,7 +147,6 @@ module mr_ibuf
       .enter_length   (enter_length),
       .enter_routed   (enter_routed),
       .enter_route    (enter_route),
-      .enter_fresh    (enter_fresh),
       .result_valid   (result_valid),
       .result_slot    (result_slot),
       .result_route   (result_route),

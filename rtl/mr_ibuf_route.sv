@@ -28,7 +28,6 @@ module mr_ibuf_route
     output logic      [ LEN_BITS-1:0] enter_length,
     output logic                      enter_routed,
     output mr_route_t                 enter_route,
-    output logic                      enter_fresh,
 
     // route result with its head slot
     output logic                      result_valid,
@@ -292,7 +291,6 @@ module mr_ibuf_route
     enter_length = '0;
     enter_routed = 1'b0;
     enter_route  = '0;
-    enter_fresh  = 1'b0;
     if (fill_valid_q) begin
       enter_valid  = 1'b1;
       enter_entry  = {fill_vc_q, fill_place_q};
@@ -300,7 +298,6 @@ module mr_ibuf_route
       enter_length = fill_desc.length;
       enter_routed = 1'b1;
       enter_route  = fill_desc.route;
-      enter_fresh  = 1'b1;
     end else if (direct) begin
       enter_valid  = 1'b1;
       enter_entry  = {open_vc, place_first[open_vc]};

@@ -19,7 +19,6 @@ module mr_ibuf_window
     input logic      [ LEN_BITS-1:0] enter_length,
     input logic                      enter_routed,
     input mr_route_t                 enter_route,
-    input logic                      enter_fresh,
 
     // route result with its head slot
     input logic                      result_valid,
@@ -80,19 +79,22 @@ module mr_ibuf_window
     return {vc[VC_BITS-1], port_col(port)};
   endfunction
 
-  // pairwise tree of (any, two) flags
-  function automatic logic at_least_two(input entry_vec_t bits);
-    entry_vec_t any;
-    entry_vec_t two;
-    any = bits;
-    two = '0;
+  // set bits of a vector, saturating at REQ_SLOT_DEPTH
+  function automatic logic [REQ_COUNT_BITS-1:0] outstanding(input entry_vec_t bits);
+    logic [REQ_COUNT_BITS-1:0] sum[NUM_ENTRIES];
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      sum[i] = REQ_COUNT_BITS'(bits[i]);
+    end
     for (int width = NUM_ENTRIES / 2; width >= 1; width = width / 2) begin
       for (int i = 0; i < width; i++) begin
-        two[i] = two[2*i] || two[2*i+1] || (any[2*i] && any[2*i+1]);
-        any[i] = any[2*i] || any[2*i+1];
+        if (sum[2*i] + sum[2*i+1] >= REQ_COUNT_BITS'(REQ_SLOT_DEPTH)) begin
+          sum[i] = REQ_COUNT_BITS'(REQ_SLOT_DEPTH);
+        end else begin
+          sum[i] = sum[2*i] + sum[2*i+1];
+        end
       end
     end
-    return two[0];
+    return sum[0];
   endfunction
 
   // the packet on its alternate, as if routed there
@@ -113,32 +115,28 @@ module mr_ibuf_window
   // --------------------------------------------------------------------------
   // older_q[e] holds the entries that entered the window before e. Entries
   // enter one per cycle, so this is the order of time in the window.
-  // settle_q counts the cycles until the pair matrices reflect a new route:
-  // 2 after a fill, 1 after a route result, 0 once settled.
-  entry_vec_t                    valid_q;
-  entry_vec_t                    routed_q;
-  entry_vec_t                    requested_q;
-  entry_vec_t                    granted_q;
-  entry_vec_t                    gnt_pool_q;
-  entry_vec_t                    gnt_epoch_q;
-  entry_vec_t                    gnt_drop_q;
-  entry_vec_t                    room_fit_q;
-  entry_vec_t                    pair_full_q;
-  logic                          none_pending_q;
-  logic       [             1:0] settle_q       [NUM_ENTRIES];
-  logic       [   SLOT_BITS-1:0] slot_q         [NUM_ENTRIES];
-  logic       [    LEN_BITS-1:0] length_q       [NUM_ENTRIES];
-  mr_route_t                     route_q        [NUM_ENTRIES];
-  logic       [    AGE_BITS-1:0] age_q          [NUM_ENTRIES];
-  entry_vec_t                    older_q        [NUM_ENTRIES];
-  entry_vec_t                    same_target_q  [NUM_ENTRIES];
-  entry_vec_t                    same_buf_q     [NUM_ENTRIES];
-  entry_vec_t                    cancel_q;
-  entry_vec_t                    expire_q;
-  logic       [TIMEOUT_BITS-1:0] wait_q         [NUM_ENTRIES];
-  entry_vec_t                    cancel_ok;
-  entry_vec_t                    cancel_win;
-  logic                          cancel_any;
+  entry_vec_t                      valid_q;
+  entry_vec_t                      routed_q;
+  entry_vec_t                      requested_q;
+  entry_vec_t                      granted_q;
+  entry_vec_t                      gnt_pool_q;
+  entry_vec_t                      gnt_epoch_q;
+  entry_vec_t                      gnt_drop_q;
+  entry_vec_t                      room_fit_q;
+  logic       [REQ_COUNT_BITS-1:0] target_count_q[NUM_ENTRIES];
+  logic       [     SLOT_BITS-1:0] slot_q        [NUM_ENTRIES];
+  logic       [      LEN_BITS-1:0] length_q      [NUM_ENTRIES];
+  mr_route_t                       route_q       [NUM_ENTRIES];
+  logic       [      AGE_BITS-1:0] age_q         [NUM_ENTRIES];
+  entry_vec_t                      older_q       [NUM_ENTRIES];
+  entry_vec_t                      same_target_q [NUM_ENTRIES];
+  entry_vec_t                      same_buf_q    [NUM_ENTRIES];
+  entry_vec_t                      cancel_q;
+  entry_vec_t                      expire_q;
+  logic       [  TIMEOUT_BITS-1:0] wait_q        [NUM_ENTRIES];
+  entry_vec_t                      cancel_ok;
+  entry_vec_t                      cancel_win;
+  logic                            cancel_any;
 
   assign entry_valid = valid_q;
 
@@ -146,6 +144,7 @@ module mr_ibuf_window
   // Route results
   // --------------------------------------------------------------------------
   entry_vec_t route_hit;
+  entry_vec_t grant_hit;
   entry_vec_t deny_hit;
   mr_route_t  route_n      [NUM_ENTRIES];
   entry_vec_t same_target_d[NUM_ENTRIES];
@@ -154,7 +153,9 @@ module mr_ibuf_window
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       route_hit[e] = result_valid && valid_q[e] && !routed_q[e] && (slot_q[e] == result_slot);
-      if (route_hit[e]) begin
+      if (enter_valid && (enter_entry == TAG_BITS'(e))) begin
+        route_n[e] = enter_route;
+      end else if (route_hit[e]) begin
         route_n[e] = result_route;
       end else if (deny_hit[e]) begin
         route_n[e] = moved(route_q[e]);
@@ -179,37 +180,40 @@ module mr_ibuf_window
   // --------------------------------------------------------------------------
   // Request choice
   // --------------------------------------------------------------------------
-  // A packet routed one cycle ago is not yet in pair_full_q, so it may only
-  // request while nothing else of this input was pending.
-  entry_vec_t pending;
-  entry_vec_t unrequested;
-  entry_vec_t vc_mask     [NUM_ENTRIES];
-  entry_vec_t req_ok;
-  entry_vec_t req_win;
-  entry_vec_t pair_full_d;
-  logic       last_same   [NUM_ENTRIES];
-  logic       pair_ok     [NUM_ENTRIES];
-  mr_req_t    req_d;
+  // The target counts are taken from the route of this cycle, so a packet
+  // may request in the cycle after it enters or is routed. They lag the
+  // request bus by one cycle, and the request in flight is added through
+  // last_same.
+  //
+  // A grant leaves the count in the cycle it is on gnt. Counting it one
+  // cycle later holds back the requests that a single flow needs for a
+  // two-request grant on its lane every four cycles.
+  entry_vec_t                      pending;
+  entry_vec_t                      unrequested;
+  entry_vec_t                      vc_mask       [NUM_ENTRIES];
+  entry_vec_t                      req_ok;
+  entry_vec_t                      req_win;
+  logic       [REQ_COUNT_BITS-1:0] target_count_d[NUM_ENTRIES];
+  logic                            last_same     [NUM_ENTRIES];
+  logic                            slot_ok       [NUM_ENTRIES];
+  mr_req_t                         req_d;
 
   always_comb begin
-    pending = valid_q & requested_q & ~granted_q;
+    pending = valid_q & requested_q & ~granted_q & ~grant_hit & ~deny_hit;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       unrequested[e] = valid_q[e] && routed_q[e] && (route_q[e].drop == DROP_NONE)
                        && !requested_q[e];
       vc_mask[e] = '0;
       vc_mask[e][(e/WINDOW_K)*WINDOW_K+:WINDOW_K] = '1;
-      pair_full_d[e] = at_least_two(pending & same_target_q[e]);
+      target_count_d[e] = outstanding(pending & same_target_d[e]);
     end
 
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      last_same[e] = req_valid && (route_q[e].out_port == req.out_port)
+      last_same[e] = req_valid && !req.cancel && (route_q[e].out_port == req.out_port)
                      && (route_q[e].out_vc == req.out_vc);
-      case (settle_q[e])
-        2'd0:    pair_ok[e] = !pair_full_q[e];
-        2'd1:    pair_ok[e] = none_pending_q;
-        default: pair_ok[e] = 1'b0;
-      endcase
-      req_ok[e] = unrequested[e] && pair_ok[e] && !last_same[e]
+      slot_ok[e] = (target_count_q[e] + REQ_COUNT_BITS'(last_same[e]))
+                   < REQ_COUNT_BITS'(REQ_SLOT_DEPTH);
+      req_ok[e] = unrequested[e] && slot_ok[e]
                   && ((unrequested & vc_mask[e] & older_q[e] & same_target_q[e]) == '0);
     end
 
@@ -240,7 +244,6 @@ module mr_ibuf_window
   // --------------------------------------------------------------------------
   // Grant intake
   // --------------------------------------------------------------------------
-  entry_vec_t grant_hit;
   entry_vec_t grant_pool;
   entry_vec_t grant_epoch;
   entry_vec_t grant_drop;
@@ -293,31 +296,36 @@ module mr_ibuf_window
   // --------------------------------------------------------------------------
   // Row buffer room
   // --------------------------------------------------------------------------
-  // A reservation lands in the counter one cycle after the choice. In that
-  // cycle the buffer is busy and nothing else is chosen for it, so the
-  // registered fit flags never see a counter that is about to drop. Adding
-  // the inverted length takes length + 1 off.
-  logic       [ROOM_BITS-1:0] room_q       [NUM_BUFS];
-  logic       [ROOM_BITS-1:0] room_d       [NUM_BUFS];
-  logic                       sub_valid_q;
-  logic       [ BUF_BITS-1:0] sub_buf_q;
-  logic       [ LEN_BITS-1:0] sub_length_q;
+  // In the cycle a reservation lands in its counter the buffer is busy and
+  // nothing else is chosen for it, so the registered fit flags never see a
+  // counter that is about to drop.
+  logic       [ROOM_BITS-1:0] room_d      [NUM_BUFS];
+  logic                       take_valid;
+  logic       [ BUF_BITS-1:0] take_buf;
+  logic       [ LEN_BITS-1:0] take_length;
+  logic                       busy_valid;
+  logic       [ BUF_BITS-1:0] busy_buf;
   entry_vec_t                 busy;
   entry_vec_t                 room_fit_d;
 
-  always_comb begin
-    for (int b = 0; b < NUM_BUFS; b++) begin
-      room_d[b] = room_q[b] + ROOM_BITS'(room_ret[b%TILE_DIM][b/TILE_DIM]);
-      if (refund_valid && (refund_buf == BUF_BITS'(b))) begin
-        room_d[b] = room_d[b] + ROOM_BITS'(refund_flits);
-      end
-      if (sub_valid_q && (sub_buf_q == BUF_BITS'(b))) begin
-        room_d[b] = room_d[b] + ~ROOM_BITS'(sub_length_q);
-      end
-    end
+  mr_ibuf_room u_room (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .room_ret    (room_ret),
+      .refund_valid(refund_valid),
+      .refund_buf  (refund_buf),
+      .refund_flits(refund_flits),
+      .take_valid  (take_valid),
+      .take_buf    (take_buf),
+      .take_length (take_length),
+      .busy_valid  (busy_valid),
+      .busy_buf    (busy_buf),
+      .room_next   (room_d)
+  );
 
+  always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      busy[e] = sub_valid_q && (buf_of(route_q[e].out_port, route_q[e].out_vc) == sub_buf_q);
+      busy[e] = busy_valid && (buf_of(route_q[e].out_port, route_q[e].out_vc) == busy_buf);
       room_fit_d[e] = room_d[buf_of(route_q[e].out_port, route_q[e].out_vc)] >
           ROOM_BITS'(length_q[e]);
     end
@@ -425,35 +433,32 @@ module mr_ibuf_window
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_q        <= '0;
-      routed_q       <= '0;
-      requested_q    <= '0;
-      granted_q      <= '0;
-      gnt_pool_q     <= '0;
-      gnt_epoch_q    <= '0;
-      gnt_drop_q     <= '0;
-      room_fit_q     <= '0;
-      send_ready_q   <= '0;
-      grant_new_q    <= '0;
-      pair_full_q    <= '0;
-      none_pending_q <= 1'b1;
+      valid_q      <= '0;
+      routed_q     <= '0;
+      requested_q  <= '0;
+      granted_q    <= '0;
+      gnt_pool_q   <= '0;
+      gnt_epoch_q  <= '0;
+      gnt_drop_q   <= '0;
+      room_fit_q   <= '0;
+      send_ready_q <= '0;
+      grant_new_q  <= '0;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        settle_q[e]      <= '0;
-        slot_q[e]        <= '0;
-        length_q[e]      <= '0;
-        route_q[e]       <= '0;
-        age_q[e]         <= '0;
-        older_q[e]       <= '0;
-        same_target_q[e] <= '0;
-        same_buf_q[e]    <= '0;
+        target_count_q[e] <= '0;
+        slot_q[e]         <= '0;
+        length_q[e]       <= '0;
+        route_q[e]        <= '0;
+        age_q[e]          <= '0;
+        older_q[e]        <= '0;
+        same_target_q[e]  <= '0;
+        same_buf_q[e]     <= '0;
       end
     end else begin
-      room_fit_q     <= room_fit_d;
-      send_ready_q   <= send_ready_d;
-      grant_new_q    <= grant_take & ~grant_drop;
-      pair_full_q    <= pair_full_d;
-      none_pending_q <= pending == '0;
+      room_fit_q   <= room_fit_d;
+      send_ready_q <= send_ready_d;
+      grant_new_q  <= grant_take & ~grant_drop;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
+        target_count_q[e] <= target_count_d[e];
         same_target_q[e] <= same_target_d[e];
         same_buf_q[e]    <= same_buf_d[e];
       end
@@ -465,7 +470,6 @@ module mr_ibuf_window
           requested_q[e] <= 1'b0;
           granted_q[e]   <= 1'b0;
           gnt_drop_q[e]  <= 1'b0;
-          settle_q[e]    <= (enter_routed && enter_fresh) ? 2'd2 : 2'd0;
           slot_q[e]      <= enter_slot;
           length_q[e]    <= enter_length;
           route_q[e]     <= enter_route;
@@ -479,12 +483,8 @@ module mr_ibuf_window
           if (route_hit[e]) begin
             routed_q[e] <= 1'b1;
             route_q[e]  <= result_route;
-            settle_q[e] <= 2'd1;
           end else if (deny_hit[e]) begin
-            route_q[e]  <= moved(route_q[e]);
-            settle_q[e] <= 2'd1;
-          end else if (settle_q[e] != '0) begin
-            settle_q[e] <= settle_q[e] - 1'b1;
+            route_q[e] <= moved(route_q[e]);
           end
 
           if (req_win[e]) begin
@@ -574,29 +574,16 @@ module mr_ibuf_window
     end
   end
 
-  assign move_nonmin  = nonmin_owed_q != '0;
+  assign move_nonmin = nonmin_owed_q != '0;
   assign move_revised = revised_owed_q != '0;
 
-  // room counters
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int b = 0; b < NUM_BUFS; b++) begin
-        room_q[b] <= ROOM_BITS'(ROW_BUF_FLITS);
-      end
-      sub_valid_q <= 1'b0;
-      sub_buf_q <= '0;
-      sub_length_q <= '0;
-    end else begin
-      room_q      <= room_d;
-      sub_valid_q <= fast_valid || (sel_push && !sel_drop);
-      if (fast_valid) begin
-        sub_buf_q <= buf_of(fast_route.out_port, fast_route.out_vc);
-        sub_length_q <= fast_length;
-      end else begin
-        sub_buf_q <= buf_of(sel_route.out_port, sel_route.out_vc);
-        sub_length_q <= sel_length;
-      end
-    end
-  end
+  // room reservation
+  assign take_valid = fast_valid || (sel_push && !sel_drop);
+  assign take_buf = fast_valid ? buf_of(
+      fast_route.out_port, fast_route.out_vc
+  ) : buf_of(
+      sel_route.out_port, sel_route.out_vc
+  );
+  assign take_length = fast_valid ? fast_length : sel_length;
 
 endmodule

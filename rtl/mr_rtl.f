@@ -15,6 +15,7 @@ rtl/mr_vcsel.sv
 rtl/mr_ibuf_free.sv
 rtl/mr_ibuf_store.sv
 rtl/mr_ibuf_route.sv
+rtl/mr_ibuf_room.sv
 rtl/mr_ibuf_window.sv
 rtl/mr_ibuf_dispatch.sv
 rtl/mr_ibuf.sv

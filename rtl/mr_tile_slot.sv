@@ -1,40 +1,41 @@
 // ============================================================================
-// mr_tile_slot.sv : one two-deep request slot with its age
+// mr_tile_slot.sv : one four-deep request slot with its age
 // ============================================================================
 
 module mr_tile_slot
   import mr_pkg::*;
 #(
+    localparam int DEPTH       = REQ_SLOT_DEPTH,
     localparam int HOLD_CYCLES = LANE_GNT_CYCLES + 1,
     localparam int HOLD_BITS   = $clog2(HOLD_CYCLES + 1)
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 push,
-    input  logic    [LEN_BITS-1:0]               push_length,
-    input  logic    [TAG_BITS-1:0]               push_tag,
-    input  logic                                 push_has_alt,
-    input  logic                                 mark,
-    input  logic                                 forward,
-    input  logic                                 direct,
-    input  logic                                 cgnt_two,
-    input  logic                                 cgnt_pool,
-    input  logic                                 cgnt_epoch,
-    input  logic                                 cgnt_drop,
-    input  logic                                 cgnt_deny,
-    input  logic                                 cancel,
-    input  logic    [TAG_BITS-1:0]               cancel_tag,
-    output logic    [         1:0]               count,
-    output logic    [         1:0]               granted,
-    output logic    [         1:0][LEN_BITS-1:0] length,
-    output logic    [         1:0][TAG_BITS-1:0] tag,
-    output logic    [         1:0]               has_alt,
-    output logic    [AGE_BITS-1:0]               age,
-    output logic                                 masked,
-    output logic                                 deny_go,
-    output logic    [         1:0]               cancelled,
-    output logic                                 settled,
-    output mr_gnt_t                              head_gnt
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       push,
+    input  logic    [      LEN_BITS-1:0]               push_length,
+    input  logic    [      TAG_BITS-1:0]               push_tag,
+    input  logic                                       push_has_alt,
+    input  logic                                       mark,
+    input  logic                                       forward,
+    input  logic                                       direct,
+    input  logic                                       cgnt_two,
+    input  logic                                       cgnt_pool,
+    input  logic                                       cgnt_epoch,
+    input  logic                                       cgnt_drop,
+    input  logic                                       cgnt_deny,
+    input  logic                                       cancel,
+    input  logic    [      TAG_BITS-1:0]               cancel_tag,
+    output logic    [REQ_COUNT_BITS-1:0]               count,
+    output logic    [REQ_COUNT_BITS-1:0]               granted,
+    output logic    [         DEPTH-1:0][LEN_BITS-1:0] length,
+    output logic    [         DEPTH-1:0][TAG_BITS-1:0] tag,
+    output logic    [         DEPTH-1:0]               has_alt,
+    output logic    [      AGE_BITS-1:0]               age,
+    output logic                                       masked,
+    output logic                                       deny_go,
+    output logic    [         DEPTH-1:0]               cancelled,
+    output logic                                       settled,
+    output mr_gnt_t                                    head_gnt
 );
 
   // --------------------------------------------------------------------------
@@ -50,33 +51,44 @@ module mr_tile_slot
     logic deny;
   } grant_rec_t;
 
-  logic       [          1:0]               count_q;
-  logic       [          1:0]               granted_q;
+  typedef logic [REQ_COUNT_BITS-1:0] count_t;
+  typedef logic [REQ_INDEX_BITS-1:0] index_t;
+
+  count_t                                   count_q;
+  count_t                                   granted_q;
   logic       [ AGE_BITS-1:0]               age_q;
-  logic       [          1:0][LEN_BITS-1:0] length_q;
-  logic       [          1:0][TAG_BITS-1:0] tag_q;
-  logic       [          1:0]               has_alt_q;
-  grant_rec_t [          1:0]               rec_q;
-  logic       [          1:0]               cancel_q;
+  logic       [    DEPTH-1:0][LEN_BITS-1:0] length_q;
+  logic       [    DEPTH-1:0][TAG_BITS-1:0] tag_q;
+  logic       [    DEPTH-1:0]               has_alt_q;
+  grant_rec_t [    DEPTH-1:0]               rec_q;
+  logic       [    DEPTH-1:0]               cancel_q;
   logic       [HOLD_BITS-1:0]               hold_q;
 
-  logic       [          1:0]               count_d;
-  logic       [          1:0]               granted_d;
+  count_t                                   count_d;
+  count_t                                   granted_d;
   logic       [ AGE_BITS-1:0]               age_d;
-  logic       [          1:0][LEN_BITS-1:0] length_d;
-  logic       [          1:0][TAG_BITS-1:0] tag_d;
-  logic       [          1:0]               has_alt_d;
-  grant_rec_t [          1:0]               rec_d;
-  logic       [          1:0]               cancel_d;
+  logic       [    DEPTH-1:0][LEN_BITS-1:0] length_d;
+  logic       [    DEPTH-1:0][TAG_BITS-1:0] tag_d;
+  logic       [    DEPTH-1:0]               has_alt_d;
+  grant_rec_t [    DEPTH-1:0]               rec_d;
+  logic       [    DEPTH-1:0]               cancel_d;
   logic       [HOLD_BITS-1:0]               hold_d;
 
+  // after the return pop
+  logic       [    DEPTH-1:0][LEN_BITS-1:0] length_kept;
+  logic       [    DEPTH-1:0][TAG_BITS-1:0] tag_kept;
+  logic       [    DEPTH-1:0]               has_alt_kept;
+  grant_rec_t [    DEPTH-1:0]               rec_kept;
+  logic       [    DEPTH-1:0]               cancel_kept;
+  count_t                                   count_kept;
+  count_t                                   granted_kept;
+
   grant_rec_t                               new_rec;
-  logic       [          1:0]               pop_count;
-  logic       [          1:0]               count_kept;
-  logic       [          1:0]               granted_kept;
-  logic                                     restart;
-  logic       [          1:0]               cancel_kept;
+  count_t                                   pop_count;
+  index_t                                   deny_index;
+  index_t                                   first_index;
   logic                                     deny_first;
+  logic                                     restart;
   logic                                     cancel_hit;
 
   assign new_rec = '{
@@ -106,67 +118,100 @@ module mr_tile_slot
   assign deny_go = (hold_q == '0) && (cancel_q != '0) && !mark && !direct;
 
   // --------------------------------------------------------------------------
-  // Next state: return, then grant or denial, then cancel and request
+  // Return pop
   // --------------------------------------------------------------------------
   always_comb begin
-    length_d  = length_q;
-    tag_d     = tag_q;
-    has_alt_d = has_alt_q;
-    rec_d     = rec_q;
-
     if (forward) begin
-      pop_count = rec_q[0].two ? 2'd2 : 2'd1;
+      pop_count = rec_q[0].two ? count_t'(2) : count_t'(1);
     end else if (direct) begin
-      pop_count = cgnt_two ? 2'd2 : 2'd1;
+      pop_count = cgnt_two ? count_t'(2) : count_t'(1);
     end else begin
-      pop_count = 2'd0;
+      pop_count = '0;
     end
 
-    cancel_kept = cancel_q;
-    if (pop_count == 2'd1) begin
-      length_d[0]  = length_q[1];
-      tag_d[0]     = tag_q[1];
-      has_alt_d[0] = has_alt_q[1];
-      rec_d[0]     = rec_q[1];
-      cancel_kept  = {1'b0, cancel_q[1]};
-    end else if (pop_count == 2'd2) begin
-      cancel_kept = '0;
-    end
-    count_kept   = count_q - pop_count;
-    granted_kept = forward ? granted_q - pop_count : granted_q;
-
-    // Grant or denial
-    granted_d    = granted_kept;
-    deny_first   = 1'b0;
-    if (mark) begin
-      rec_d[granted_kept[0]] = new_rec;
-      granted_d = granted_kept + (cgnt_two ? 2'd2 : 2'd1);
-    end else if (deny_go) begin
-      if (cancel_kept[granted_kept[0]]) begin
-        deny_first = 1'b1;
-        rec_d[granted_kept[0]] = DENY_REC;
-        granted_d = granted_kept + 2'd1;
+    length_kept  = length_q;
+    tag_kept     = tag_q;
+    has_alt_kept = has_alt_q;
+    rec_kept     = rec_q;
+    cancel_kept  = cancel_q;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (k + int'(pop_count) < DEPTH) begin
+        length_kept[k]  = length_q[k+int'(pop_count)];
+        tag_kept[k]     = tag_q[k+int'(pop_count)];
+        has_alt_kept[k] = has_alt_q[k+int'(pop_count)];
+        rec_kept[k]     = rec_q[k+int'(pop_count)];
+        cancel_kept[k]  = cancel_q[k+int'(pop_count)];
       end else begin
-        // The second entry is denied ahead of the first, which stays the
-        // first ungranted request and keeps its age.
-        length_d    = {length_q[0], length_q[1]};
-        tag_d       = {tag_q[0], tag_q[1]};
-        has_alt_d   = {has_alt_q[0], has_alt_q[1]};
-        cancel_kept = {cancel_kept[0], cancel_kept[1]};
-        rec_d[0]    = DENY_REC;
-        granted_d   = 2'd1;
+        cancel_kept[k] = 1'b0;
       end
     end
 
-    // Only ungranted entries keep a cancel
-    for (int k = 0; k < 2; k++) begin
-      cancel_d[k] = cancel_kept[k] && (2'(k) >= granted_d) && (2'(k) < count_kept);
+    count_kept   = count_q - pop_count;
+    granted_kept = forward ? granted_q - pop_count : granted_q;
+  end
+
+  // --------------------------------------------------------------------------
+  // Denial choice
+  // --------------------------------------------------------------------------
+  // Only ungranted entries hold a cancel, so the first set bit is the first
+  // cancelled request.
+  always_comb begin
+    first_index = index_t'(granted_kept);
+    deny_index  = '0;
+    for (int k = DEPTH - 1; k >= 0; k--) begin
+      if (cancel_kept[k]) begin
+        deny_index = index_t'(k);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Next state: grant or denial, then cancel and request
+  // --------------------------------------------------------------------------
+  always_comb begin
+    length_d   = length_kept;
+    tag_d      = tag_kept;
+    has_alt_d  = has_alt_kept;
+    rec_d      = rec_kept;
+    cancel_d   = cancel_kept;
+    granted_d  = granted_kept;
+    deny_first = 1'b0;
+
+    if (mark) begin
+      rec_d[first_index] = new_rec;
+      granted_d = granted_kept + (cgnt_two ? count_t'(2) : count_t'(1));
+    end else if (deny_go) begin
+      // The denied entry moves up to the first ungranted place and the
+      // entries between shift back by one. An earlier first ungranted
+      // request therefore stays first and keeps its age.
+      for (int k = 0; k < DEPTH; k++) begin
+        if (index_t'(k) == first_index) begin
+          length_d[k]  = length_kept[deny_index];
+          tag_d[k]     = tag_kept[deny_index];
+          has_alt_d[k] = has_alt_kept[deny_index];
+          cancel_d[k]  = 1'b0;
+          rec_d[k]     = DENY_REC;
+        end else if ((index_t'(k) > first_index) && (index_t'(k) <= deny_index)) begin
+          length_d[k]  = length_kept[index_t'(k-1)];
+          tag_d[k]     = tag_kept[index_t'(k-1)];
+          has_alt_d[k] = has_alt_kept[index_t'(k-1)];
+          cancel_d[k]  = cancel_kept[index_t'(k-1)];
+        end
+      end
+      deny_first = deny_index == first_index;
+      granted_d  = granted_kept + count_t'(1);
+    end
+
+    for (int k = 0; k < DEPTH; k++) begin
+      if ((count_t'(k) < granted_d) || (count_t'(k) >= count_kept)) begin
+        cancel_d[k] = 1'b0;
+      end
     end
 
     cancel_hit = 1'b0;
     if (cancel) begin
-      for (int k = 0; k < 2; k++) begin
-        if ((2'(k) >= granted_d) && (2'(k) < count_kept) && (tag_d[k] == cancel_tag)) begin
+      for (int k = 0; k < DEPTH; k++) begin
+        if ((count_t'(k) >= granted_d) && (count_t'(k) < count_kept) && (tag_d[k] == cancel_tag)) begin
           cancel_d[k] = 1'b1;
           cancel_hit  = 1'b1;
         end
@@ -184,10 +229,10 @@ module mr_tile_slot
 
     count_d = count_kept;
     if (push) begin
-      length_d[count_kept[0]]  = push_length;
-      tag_d[count_kept[0]]     = push_tag;
-      has_alt_d[count_kept[0]] = push_has_alt;
-      count_d                  = count_kept + 2'd1;
+      length_d[index_t'(count_kept)]  = push_length;
+      tag_d[index_t'(count_kept)]     = push_tag;
+      has_alt_d[index_t'(count_kept)] = push_has_alt;
+      count_d                         = count_kept + count_t'(1);
     end
 
     // A new first ungranted request starts at age zero.

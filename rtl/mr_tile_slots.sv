@@ -20,26 +20,26 @@ module mr_tile_slots
   // --------------------------------------------------------------------------
   // Slot array, indexed [input][local output][VC]
   // --------------------------------------------------------------------------
-  logic    [         1:0]               slot_count    [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [         1:0]               slot_granted  [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [         1:0][LEN_BITS-1:0] slot_length   [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [         1:0][TAG_BITS-1:0] slot_tag      [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [         1:0]               slot_has_alt  [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [AGE_BITS-1:0]               slot_age      [TILE_DIM] [TILE_DIM][NUM_VCS];
-  mr_gnt_t                              slot_head     [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                 slot_masked   [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                 slot_deny     [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [         1:0]               slot_cancelled[TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                 slot_settled  [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                 slot_cancel   [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic    [REQ_COUNT_BITS-1:0]               slot_count    [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic    [REQ_COUNT_BITS-1:0]               slot_granted  [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic    [REQ_SLOT_DEPTH-1:0][LEN_BITS-1:0] slot_length   [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic    [REQ_SLOT_DEPTH-1:0][TAG_BITS-1:0] slot_tag      [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic    [REQ_SLOT_DEPTH-1:0]               slot_has_alt  [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic    [      AGE_BITS-1:0]               slot_age      [TILE_DIM] [TILE_DIM][NUM_VCS];
+  mr_gnt_t                                    slot_head     [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                       slot_masked   [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                       slot_deny     [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic    [REQ_SLOT_DEPTH-1:0]               slot_cancelled[TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                       slot_settled  [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                       slot_cancel   [TILE_DIM] [TILE_DIM][NUM_VCS];
 
-  logic                                 slot_push     [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                 slot_mark     [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                 slot_forward  [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                 slot_direct   [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                       slot_push     [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                       slot_mark     [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                       slot_forward  [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                       slot_direct   [TILE_DIM] [TILE_DIM][NUM_VCS];
 
   // Column grant as seen by each input
-  logic    [TILE_DIM-1:0]               cgnt_to       [TILE_DIM];
+  logic    [      TILE_DIM-1:0]               cgnt_to       [TILE_DIM];
 
   for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_cgnt_to
     for (genvar i = 0; i < TILE_DIM; i++) begin : g_in
@@ -103,6 +103,14 @@ module mr_tile_slots
   // --------------------------------------------------------------------------
   // One age arbiter per (local output, VC) over the inputs' first ungranted
   // requests. Its pointer moves past the input named by each column grant.
+  // Two requests are offered only while no grant of the slot waits for
+  // return, so a two-request grant always takes entries 0 and 1.
+  //
+  // A second request shows on the lane as soon as it is on the request bus,
+  // one cycle before it is in the slot. Requests of one input come one per
+  // cycle, so without this the first grant of a flow would always cover one
+  // request, and a lane granted every four cycles would stay just under half
+  // a packet per cycle.
   mr_lane_t [NUM_VCS-1:0] lane_q[TILE_DIM];
 
   for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_lane
@@ -141,17 +149,23 @@ module mr_tile_slots
         lane_d.valid     = |lane_req;
         lane_d.contended = |(lane_req & ~lane_win);
         for (int i = 0; i < TILE_DIM; i++) begin
-          logic first;
-          logic two;
-          first = slot_granted[i][lo][v][0];
-          two   = (slot_granted[i][lo][v] == 2'd0) && (slot_count[i][lo][v] == 2'd2);
+          logic [REQ_INDEX_BITS-1:0] first;
+          logic                      idle;
+          logic                      two_held;
+          logic                      two_new;
+          logic [      LEN_BITS-1:0] second_length;
+          first = REQ_INDEX_BITS'(slot_granted[i][lo][v]);
+          idle = slot_granted[i][lo][v] == '0;
+          two_held = idle && (slot_count[i][lo][v] >= REQ_COUNT_BITS'(2));
+          two_new = idle && (slot_count[i][lo][v] == REQ_COUNT_BITS'(1)) && slot_push[i][lo][v];
+          second_length = two_held ? slot_length[i][lo][v][1] : req[i].length;
           if (lane_win[i]) begin
             lane_d.in_local  = lane_d.in_local | TILE_BITS'(i);
             lane_d.age       = lane_d.age | lane_age[i];
             lane_d.length0   = lane_d.length0 | slot_length[i][lo][v][first];
             lane_d.has_alt   = lane_d.has_alt | slot_has_alt[i][lo][v][first];
-            lane_d.two_avail = lane_d.two_avail | two;
-            lane_d.length1   = lane_d.length1 | (two ? slot_length[i][lo][v][1] : '0);
+            lane_d.two_avail = lane_d.two_avail | two_held | two_new;
+            lane_d.length1   = lane_d.length1 | ((two_held || two_new) ? second_length : '0);
           end
         end
       end
@@ -188,7 +202,7 @@ module mr_tile_slots
 
     for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_out
       for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-        assign pend[lo][v] = slot_granted[i][lo][v] != 2'd0;
+        assign pend[lo][v] = slot_granted[i][lo][v] != '0;
         assign slot_forward[i][lo][v] = pend_any && out_pick[lo] && vc_pick[lo][v];
         assign slot_direct[i][lo][v] = !pend_any && out_pick[lo] && (cgnt[lo].vc == VC_BITS'(v));
       end

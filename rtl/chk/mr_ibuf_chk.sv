@@ -378,9 +378,9 @@ module mr_ibuf_chk
   // Requests and grants
   // --------------------------------------------------------------------------
   // Outstanding requests per target, from the request and grant streams.
-  logic [1:0] pending_count;
-  logic       grant_tags_ok;
-  logic       grant_tags_unique;
+  int   pending_count;
+  logic grant_tags_ok;
+  logic grant_tags_unique;
 
   always_comb begin
     logic [NUM_ENTRIES-1:0] seen;
@@ -406,14 +406,14 @@ module mr_ibuf_chk
       end
     end
 
-    pending_count = '0;
+    pending_count = 0;
     if (req_valid) begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (entry_valid[e] && entry_requested[e] && !entry_granted[e]
             && (entry_route[e].out_port == req_out_port)
             && (entry_route[e].out_vc == req_out_vc)
             && (TAG_BITS'(e) != req_tag)) begin
-          pending_count = pending_count + 1'b1;
+          pending_count = pending_count + 1;
         end
       end
     end
@@ -428,8 +428,8 @@ module mr_ibuf_chk
   else $error("%m: one tag granted twice in a cycle");
 
   a_request_slot_room :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> pending_count < 2'd2)
-  else $error("%m: third outstanding request for one target");
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> pending_count < REQ_SLOT_DEPTH)
+  else $error("%m: more outstanding requests for one target than a slot holds");
 
   // --------------------------------------------------------------------------
   // Row buffer room
@@ -549,7 +549,7 @@ bind mr_ibuf mr_ibuf_chk u_chk (
     .route_hit       (u_window.route_hit),
     .entry_older     (u_window.older_q),
     .entry_route     (u_window.route_q),
-    .room            (u_window.room_q),
+    .room            (u_window.u_room.room_q),
     .engine_remain   (u_dispatch.remain_q),
     .engine_link     (u_dispatch.link_seen),
     .engine_drop     (u_dispatch.cur_drop),

@@ -5,16 +5,16 @@
 module mr_tile_deny_chk
   import mr_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input mr_lane_t [NUM_VCS-1:0] lane          [TILE_DIM],
-    input logic     [        1:0] slot_has_alt  [TILE_DIM][TILE_DIM][NUM_VCS],
-    input logic                   slot_mark     [TILE_DIM][TILE_DIM][NUM_VCS],
-    input logic                   slot_direct   [TILE_DIM][TILE_DIM][NUM_VCS],
-    input logic                   slot_masked   [TILE_DIM][TILE_DIM][NUM_VCS],
-    input logic                   slot_deny     [TILE_DIM][TILE_DIM][NUM_VCS],
-    input logic     [        1:0] slot_cancelled[TILE_DIM][TILE_DIM][NUM_VCS],
-    input logic                   slot_settled  [TILE_DIM][TILE_DIM][NUM_VCS]
+    input logic                          clk,
+    input logic                          rst_n,
+    input mr_lane_t [       NUM_VCS-1:0] lane          [TILE_DIM],
+    input logic     [REQ_SLOT_DEPTH-1:0] slot_has_alt  [TILE_DIM][TILE_DIM][NUM_VCS],
+    input logic                          slot_mark     [TILE_DIM][TILE_DIM][NUM_VCS],
+    input logic                          slot_direct   [TILE_DIM][TILE_DIM][NUM_VCS],
+    input logic                          slot_masked   [TILE_DIM][TILE_DIM][NUM_VCS],
+    input logic                          slot_deny     [TILE_DIM][TILE_DIM][NUM_VCS],
+    input logic     [REQ_SLOT_DEPTH-1:0] slot_cancelled[TILE_DIM][TILE_DIM][NUM_VCS],
+    input logic                          slot_settled  [TILE_DIM][TILE_DIM][NUM_VCS]
 );
 
   for (genvar i = 0; i < TILE_DIM; i++) begin : g_in

@@ -5,21 +5,21 @@
 module mr_tile_slots_chk
   import mr_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic     [TILE_BITS-1:0] col_id,
-    input logic                     req_valid   [TILE_DIM],
-    input mr_req_t                  req         [TILE_DIM],
-    input logic                     gnt_valid   [TILE_DIM],
-    input mr_lane_t [  NUM_VCS-1:0] lane        [TILE_DIM],
-    input logic                     cgnt_valid  [TILE_DIM],
-    input mr_cgnt_t                 cgnt        [TILE_DIM],
-    input logic     [          1:0] slot_count  [TILE_DIM][TILE_DIM][NUM_VCS],
-    input logic     [          1:0] slot_granted[TILE_DIM][TILE_DIM][NUM_VCS],
-    input logic     [ AGE_BITS-1:0] slot_age    [TILE_DIM][TILE_DIM][NUM_VCS],
-    input logic                     slot_forward[TILE_DIM][TILE_DIM][NUM_VCS],
-    input logic                     slot_direct [TILE_DIM][TILE_DIM][NUM_VCS],
-    input logic                     slot_deny   [TILE_DIM][TILE_DIM][NUM_VCS]
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic     [     TILE_BITS-1:0] col_id,
+    input logic                          req_valid   [TILE_DIM],
+    input mr_req_t                       req         [TILE_DIM],
+    input logic                          gnt_valid   [TILE_DIM],
+    input mr_lane_t [       NUM_VCS-1:0] lane        [TILE_DIM],
+    input logic                          cgnt_valid  [TILE_DIM],
+    input mr_cgnt_t                      cgnt        [TILE_DIM],
+    input logic     [REQ_COUNT_BITS-1:0] slot_count  [TILE_DIM][TILE_DIM][NUM_VCS],
+    input logic     [REQ_COUNT_BITS-1:0] slot_granted[TILE_DIM][TILE_DIM][NUM_VCS],
+    input logic     [      AGE_BITS-1:0] slot_age    [TILE_DIM][TILE_DIM][NUM_VCS],
+    input logic                          slot_forward[TILE_DIM][TILE_DIM][NUM_VCS],
+    input logic                          slot_direct [TILE_DIM][TILE_DIM][NUM_VCS],
+    input logic                          slot_deny   [TILE_DIM][TILE_DIM][NUM_VCS]
 );
 
   // Previous values are kept in explicit flops. Verilator 5.052 shares the
@@ -29,9 +29,9 @@ module mr_tile_slots_chk
   // Request slots
   // --------------------------------------------------------------------------
   for (genvar i = 0; i < TILE_DIM; i++) begin : g_req
-    logic                 here;
-    logic [TILE_BITS-1:0] out;
-    logic [          1:0] count;
+    logic                      here;
+    logic [     TILE_BITS-1:0] out;
+    logic [REQ_COUNT_BITS-1:0] count;
 
     assign here  = req_valid[i] && (port_col(req[i].out_port) == col_id) && !req[i].cancel;
     assign out   = port_row(req[i].out_port);
@@ -41,19 +41,20 @@ module mr_tile_slots_chk
     assert property (@(posedge clk) disable iff (!rst_n) here |-> port_exists(req[i].out_port));
 
     a_req_slot_full :
-    assert property (@(posedge clk) disable iff (!rst_n) here |-> count < 2'd2);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        here |-> count < REQ_COUNT_BITS'(REQ_SLOT_DEPTH));
   end
 
   for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_cgnt
-    logic [1:0] count;
-    logic [1:0] granted;
+    logic [REQ_COUNT_BITS-1:0] count;
+    logic [REQ_COUNT_BITS-1:0] granted;
 
     assign count   = slot_count[cgnt[lo].in_local][lo][cgnt[lo].vc];
     assign granted = slot_granted[cgnt[lo].in_local][lo][cgnt[lo].vc];
 
     a_cgnt_slot_empty :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cgnt_valid[lo] |-> (count - granted) >= (cgnt[lo].two ? 2'd2 : 2'd1));
+        cgnt_valid[lo] |-> (count - granted) >= (cgnt[lo].two ? REQ_COUNT_BITS'(2) : REQ_COUNT_BITS'(1)));
   end
 
   for (genvar i = 0; i < TILE_DIM; i++) begin : g_slot_in
@@ -120,7 +121,7 @@ module mr_tile_slots_chk
   // --------------------------------------------------------------------------
   // Requests seen minus requests granted, per slot. A lane may still show a
   // request in the cycle after its grant, never later.
-  logic [2:0] ungranted_q[TILE_DIM][TILE_DIM][NUM_VCS];
+  logic [3:0] ungranted_q[TILE_DIM][TILE_DIM][NUM_VCS];
   logic [1:0] taken_q    [TILE_DIM][TILE_DIM][NUM_VCS];
 
   for (genvar i = 0; i < TILE_DIM; i++) begin : g_shadow_in
@@ -143,7 +144,7 @@ module mr_tile_slots_chk
             ungranted_q[i][lo][v] <= '0;
             taken_q[i][lo][v]     <= '0;
           end else begin
-            ungranted_q[i][lo][v] <= ungranted_q[i][lo][v] + 3'(push) - 3'(take);
+            ungranted_q[i][lo][v] <= ungranted_q[i][lo][v] + 4'(push) - 4'(take);
             taken_q[i][lo][v]     <= take;
           end
         end
@@ -151,8 +152,8 @@ module mr_tile_slots_chk
         a_lane_granted :
         assert property (@(posedge clk) disable iff (!rst_n)
             lane[lo][v].valid && (lane[lo][v].in_local == TILE_BITS'(i)) |->
-            (ungranted_q[i][lo][v] + 3'(taken_q[i][lo][v])) >=
-            (lane[lo][v].two_avail ? 3'd2 : 3'd1));
+            (ungranted_q[i][lo][v] + 4'(taken_q[i][lo][v])) >=
+            (lane[lo][v].two_avail ? 4'd2 : 4'd1));
       end
     end
   end

@@ -120,9 +120,11 @@ module tb_ibuf;
   int vc_list            [    NUM_VCS] [      $];
   int vc_first           [    NUM_VCS];
   int target_q           [NUM_TARGETS] [      $];
+  int target_gnt_cyc     [NUM_TARGETS];
   bit tag_busy           [   NUM_TAGS];
   bit grant_en;
   int gnt_min;
+  int lane_gap;
   int gnt_max;
   int two_pct;
   int gdrop_pct;
@@ -368,7 +370,10 @@ module tb_ibuf;
       rt_v[i]  = 1'b0;
       rt_id[i] = 0;
     end
-    for (int t = 0; t < NUM_TARGETS; t++) target_q[t].delete();
+    for (int t = 0; t < NUM_TARGETS; t++) begin
+      target_q[t].delete();
+      target_gnt_cyc[t] = -100;
+    end
     for (int k = 0; k < NUM_KEYS; k++) key_q[k].delete();
     f_write_cyc.delete();
     for (int t = 0; t < NUM_TAGS; t++) begin
@@ -500,9 +505,9 @@ module tb_ibuf;
     if (req.has_alt != p_has_alt[id])
       $fatal(1, "tb_ibuf: packet %0d requested with has_alt %0b", id, req.has_alt);
     if (p_moved[id]) cov_rerequest++;
-    if (target_q[target].size() >= 2)
-      $fatal(1, "tb_ibuf: third outstanding request for target %0d", target);
-    if (target_q[target].size() == 1) cov_slot_full++;
+    if (target_q[target].size() >= REQ_SLOT_DEPTH)
+      $fatal(1, "tb_ibuf: more outstanding requests for target %0d than a slot holds", target);
+    if (target_q[target].size() == REQ_SLOT_DEPTH - 1) cov_slot_full++;
 
     p_requested[id]   = 1'b1;
     p_req_cyc[id]     = cyc;
@@ -664,11 +669,11 @@ module tb_ibuf;
     for (int b = 0; b < NUM_BUFS; b++) $display("  row buffer %0d: %0d", b, rb_count[b]);
     for (int e = 0; e < NUM_TAGS; e++) begin
       $display(
-          "  entry %0d: valid %0d routed %0d requested %0d granted %0d settle %0d slot %0d drop %0d port %0d vc %0d room_fit %0d",
+          "  entry %0d: valid %0d routed %0d requested %0d granted %0d slot %0d drop %0d port %0d vc %0d room_fit %0d",
           e, dut.u_window.valid_q[e], dut.u_window.routed_q[e], dut.u_window.requested_q[e],
-          dut.u_window.granted_q[e], dut.u_window.settle_q[e], dut.u_window.slot_q[e],
-          dut.u_window.route_q[e].drop, dut.u_window.route_q[e].out_port,
-          dut.u_window.route_q[e].out_vc, dut.u_window.room_fit_q[e]);
+          dut.u_window.granted_q[e], dut.u_window.slot_q[e], dut.u_window.route_q[e].drop,
+          dut.u_window.route_q[e].out_port, dut.u_window.route_q[e].out_vc,
+          dut.u_window.room_fit_q[e]);
     end
     $display("  engine active %0d prev %0d queue %0d", dut.u_dispatch.active_q,
              dut.u_dispatch.slot_q, dut.u_dispatch.queue_count_q);
@@ -887,7 +892,8 @@ module tb_ibuf;
         if (grant_en) begin
           for (int t = 0; t < NUM_TARGETS; t++) begin
             if ((t / NUM_VCS) % TILE_DIM == c && target_q[t].size() != 0
-                && p_ready_at[target_q[t][0]] <= cyc + 1) begin
+                && p_ready_at[target_q[t][0]] <= cyc + 1
+                && cyc + 1 >= target_gnt_cyc[t] + lane_gap) begin
               cands.push_back(t);
             end
           end
@@ -897,15 +903,16 @@ module tb_ibuf;
           int      t;
           int      id0;
           int      id1;
-          t           = cands[urand(0, cands.size()-1)];
-          id0         = target_q[t].pop_front();
-          id1         = -1;
-          grant       = '0;
-          grant.tag0  = TAG_BITS'(p_tag[id0]);
-          grant.pool  = chance(50);
-          grant.epoch = chance(50);
-          grant.drop  = chance(gdrop_pct);
-          if (target_q[t].size() != 0 && p_ready_at[target_q[t][0]] <= cyc + 1 && chance(
+          t                 = cands[urand(0, cands.size()-1)];
+          id0               = target_q[t].pop_front();
+          id1               = -1;
+          target_gnt_cyc[t] = cyc + 1;
+          grant             = '0;
+          grant.tag0        = TAG_BITS'(p_tag[id0]);
+          grant.pool        = chance(50);
+          grant.epoch       = chance(50);
+          grant.drop        = chance(gdrop_pct);
+          if (target_q[t].size() != 0 && p_ready_at[target_q[t][0]] <= cyc + 1 + int'(lane_gap != 0) && chance(
                   two_pct
               )) begin
             id1        = target_q[t].pop_front();
@@ -1314,6 +1321,43 @@ module tb_ibuf;
     end
   endtask
 
+  // One flow to one output VC at link rate, or alternating between the two
+  // classes. Grants follow the lane timing of the tile and the allocator. A
+  // request shows on the lane two cycles after the request bus, a second
+  // request one cycle after it, and a lane is granted two cycles after it
+  // was seen, at most every four cycles and for two requests when it shows
+  // two.
+  task automatic phase_flow(input bit both, input int len, input real target);
+    int  count;
+    int  start_flits;
+    int  first_cyc;
+    real rate;
+    settings(0, 5, 5, 100, 0, 100);
+    lane_gap = 4;
+    grant_en = 1'b1;
+    drain_en = 1'b1;
+    count = 150;
+    start_flits = bus_flits;
+    for (int k = 0; k < count; k++) begin
+      int cls;
+      cls = both ? k % 2 : 0;
+      void'(add_pkt(cls * 4, len, len + 1, KIND_NORMAL, 0, NUM_PORTS - 1, cls * 4));
+    end
+    first_cyc = -1;
+    while (bus_flits - start_flits < count * (len + 1)) begin
+      wait_cycles(1);
+      if (first_cyc < 0 && bus_flits != start_flits) first_cyc = cyc;
+    end
+    rate = real'(count * (len + 1)) / real'(cyc - first_cyc + 1);
+    wait_quiet("flow", 5000);
+    lane_gap = 0;
+    $display("tb_ibuf: flow of %0d-flit packets, %s: %0.3f flits per cycle", len + 1,
+             both ? "both classes" : "one class", rate);
+    if (rate < target) begin
+      $fatal(1, "tb_ibuf: flow of %0d-flit packets below %0.2f", len + 1, target);
+    end
+  endtask
+
   // One VC written at about half rate while its packets are granted at once,
   // so the read engine catches up and waits at the last stored flit. Each
   // flit it waited for must be on the row bus four cycles after its write,
@@ -1508,6 +1552,12 @@ module tb_ibuf;
     // Single-flit packets are bound by the window turnover, so this run only
     // reports the rate.
     if ($test$plusargs("short_drain")) phase_drain(2, 0, 0, 0.0);
+    // Link-rate targets of one flow, 0.5 for 1-flit packets and 0.9 above
+    for (int both = 0; both < 2; both++) begin
+      for (int len = 0; len < MAX_PKT_FLITS; len++) begin
+        phase_flow(1'(both), len, (len == 0) ? 0.5 : 0.9);
+      end
+    end
     phase_stream();
     phase_room_loop();
     phase_trunc_storm(1500);
@@ -1520,7 +1570,7 @@ module tb_ibuf;
     $display("tb_ibuf: coverage: window fills %0d, fast starts %0d, queue full %0d", cov_fill,
              cov_fast, cov_queue_full);
     $display(
-        "tb_ibuf: coverage: two-tag grants %0d, drop grants %0d, route drops %0d, second request to a target %0d",
+        "tb_ibuf: coverage: two-tag grants %0d, drop grants %0d, route drops %0d, requests that fill a slot %0d",
         cov_two, cov_gdrop, cov_rdrop, cov_slot_full);
     $display("tb_ibuf: coverage: early tails %0d, truncation on last flit %0d, closing flits %0d",
              cov_early, cov_form_tail, cov_form_extra);

@@ -152,6 +152,7 @@ module tb_tile;
   int           view_len0         [NUM_SLOTS];
   bit           view_alt          [NUM_SLOTS];
   bit           view_two          [NUM_SLOTS];
+  bit           view_one          [NUM_SLOTS];
   int           view_len1         [NUM_SLOTS];
   bit           mask_s            [NUM_SLOTS];
 
@@ -193,6 +194,7 @@ module tb_tile;
   int           age_mode;
   int           hot_pct;
   int           hot_lo;
+  int           req_only;
   int           cancel_pct;
   int           grant_delay;
 
@@ -210,6 +212,9 @@ module tb_tile;
   int           cov_cancel_late;
   int           cov_deny_first;
   int           cov_deny_second;
+  int           cov_deny_deep;
+  int           cov_slot_full;
+  int           cov_buf_deep;
   int           cov_deny_hidden;
   int           cov_cancel_joined;
   int           cov_other_req;
@@ -504,11 +509,12 @@ module tb_tile;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       mask_s[s]   = slot_masked(s);
       view_has[s] = slot_q[s].size() > 0 && !mask_s[s];
+      view_one[s] = view_has[s] && slot_q[s].size() == 1 && due_q[s].size() == 0;
       if (view_has[s]) begin
         view_age[s]  = sat_age(cyc - slot_first[s]);
         view_len0[s] = slot_q[s][0].length;
         view_alt[s]  = slot_q[s][0].has_alt;
-        view_two[s]  = slot_q[s].size() > 1;
+        view_two[s]  = slot_q[s].size() > 1 && due_q[s].size() == 0;
         view_len1[s] = view_two[s] ? slot_q[s][1].length : 0;
       end
     end
@@ -675,6 +681,7 @@ module tb_tile;
           if (slot_q[s].size() > 1) slot_first[s] = cyc + 1;
         end else begin
           cov_deny_second++;
+          if (k >= 2) cov_deny_deep++;
         end
         slot_q[s].delete(k);
       end
@@ -685,7 +692,8 @@ module tb_tile;
   // --------------------------------------------------------------------------
   // Inputs: requests
   // --------------------------------------------------------------------------
-  // At most two requests per slot that the input has not seen granted.
+  // At most REQ_SLOT_DEPTH requests per slot that the input has not seen
+  // granted.
   task automatic drive_requests();
     for (int i = 0; i < TILE_DIM; i++) begin
       int lo;
@@ -745,6 +753,7 @@ module tb_tile;
         end
       end
       if (!gen_on || !chance(req_pct)) continue;
+      if (req_only >= 0 && i != req_only) continue;
       lo = pick_out();
       v  = pick_vc();
       if (chance(other_pct)) begin
@@ -755,7 +764,7 @@ module tb_tile;
         continue;
       end
       s = slot_index(i, lo, v);
-      if (in_view[s] >= 2) continue;
+      if (in_view[s] >= REQ_SLOT_DEPTH) continue;
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (!tag_busy[i][t]) free_tags.push_back(t);
       end
@@ -776,8 +785,15 @@ module tb_tile;
         d_req[i].tag      = TAG_BITS'(entry.tag);
         d_req[i].has_alt  = entry.has_alt;
         if (slot_q[s].size() == 0) slot_first[s] = cyc + 1;
+        // A second request shows on the lane one cycle before it is in the
+        // slot.
+        if (view_one[s]) begin
+          view_two[s]  = 1'b1;
+          view_len1[s] = entry.length;
+        end
         slot_q[s].push_back(entry);
         in_view[s]++;
+        if (in_view[s] == REQ_SLOT_DEPTH) cov_slot_full++;
         tag_busy[i][entry.tag] = 1'b1;
         tag_slot[i][entry.tag] = s;
         tag_alt[i][entry.tag]  = entry.has_alt;
@@ -1088,23 +1104,29 @@ module tb_tile;
     end
 
     // Heads of S(c) and their eligibility
+    // A row buffer may hold the end of one maximum packet and the start of
+    // the next, never two whole ones.
     for (int b = 0; b < NUM_BUFS; b++) begin
       bit nine;
-      int pkts;
+      int whole;
+      int run;
       if (buf_q[b].size() > ROW_BUF_FLITS) begin
         fail($sformatf("row buffer %0d holds %0d flits", b, buf_q[b].size()));
       end
       if (buf_q[b].size() > 0 && buf_q[b][0].since < 0) buf_q[b][0].since = cyc;
-      nine = 1'b1;
-      pkts = 0;
+      nine  = 1'b1;
+      whole = 0;
+      run   = 0;
       foreach (buf_q[b][k]) begin
         if (int'(buf_q[b][k].flit.length) != MAX_PKT_FLITS - 1) nine = 1'b0;
-        if (k == 0 || buf_q[b][k].pkt != buf_q[b][k-1].pkt) pkts++;
+        run = (k == 0 || buf_q[b][k].pkt != buf_q[b][k-1].pkt) ? 1 : run + 1;
+        if (run == MAX_PKT_FLITS && int'(buf_q[b][k].flit.length) == MAX_PKT_FLITS - 1) whole++;
       end
-      if (nine && pkts > 1) begin
-        fail($sformatf("row buffer %0d holds %0d packets of nine flits", b, pkts));
+      if (whole > 1) begin
+        fail($sformatf("row buffer %0d holds %0d whole packets of nine flits", b, whole));
       end
       if (nine && buf_q[b].size() == MAX_PKT_FLITS) cov_nine++;
+      if (buf_q[b].size() > MAX_PKT_FLITS) cov_buf_deep++;
     end
 
     for (int lo = 0; lo < TILE_DIM; lo++) begin
@@ -1182,6 +1204,7 @@ module tb_tile;
     age_mode    = age;
     hot_pct     = hot;
     hot_lo      = $urandom_range(TILE_DIM - 1, 0);
+    req_only    = -1;
   endtask
 
   task automatic require(string name, int value, int least);
@@ -1285,6 +1308,14 @@ module tb_tile;
     cancel_pct  = 6;
     run_phase("c-hot", 4000);
     cancel_pct = 0;
+
+    // One input alone, so its lanes are never contended and most of its
+    // grants cover two requests
+    set_knobs(100, 40, 30, 10, 100, 0, 2, 0, 60);
+    req_only = 0;
+    two_pct  = 100;
+    run_phase("one input", 6000);
+    two_pct = 50;
     set_knobs(0, 100, 0, 0, 100, 0, 0, 0, 0);
     gen_on = 1'b0;
     $display("phase drain    from cycle %0d", cyc);
@@ -1327,6 +1358,8 @@ module tb_tile;
     require("cancels after their grant", cov_cancel_late, 20);
     require("denials of first entries", cov_deny_first, 50);
     require("denials of second entries", cov_deny_second, 20);
+    require("denials of third or fourth", cov_deny_deep, 20);
+    require("requests filling a slot", cov_slot_full, 50);
     require("denials not on the lane", cov_deny_hidden, 50);
     require("cancels joining a hold", cov_cancel_joined, 10);
     require("requests for other tiles", cov_other_req, 10);
@@ -1340,6 +1373,7 @@ module tb_tile;
     require("switch round-robin wait", cov_sw_wait_max, 1);
     require("short packets", cov_short, 20);
     require("full nine-flit buffers", cov_nine, 20);
+    require("row buffers past nine flits", cov_buf_deep, 20);
     require("channel bubbles", cov_gap, 20);
     require("heads held for room", cov_room_block, 20);
 

@@ -47,11 +47,14 @@ The following is built and tested in this release.
   reset.
 - 512-flit shared input buffer per port in a 1R1W RAM. The slot links and
   sideband, the free list, the packet descriptors and the window wait lists
-  are 1R1W RAMs too, none of them loaded at reset. A four-packet request
+  are 1R1W RAMs too, none of them loaded at reset. An eight-packet request
   window per VC, cut-through dispatch at one flit per cycle and drop
   handling.
-- Request slots of two requests, age-ordered lanes, row buffers and an 8 x 8
-  subswitch with age arbiters in every tile.
+- Request slots of four requests, age-ordered lanes, 13-flit row buffers and
+  an 8 x 8 subswitch with age arbiters in every tile. One flow from one input
+  to one output VC reaches 0.50 of the link rate with 1-flit packets, the
+  most that a lane granted two requests every four cycles allows, and at
+  least 0.98 with 2 to 9 flits (top2-flow).
 - Per-output credit allocator with blackout, two-request grants, a cap on
   granted and unsent flits, drop grants and an epoch across link drops. The
   allocator passes its own testbench and the top-level credit tests.
@@ -138,7 +141,9 @@ the last column.
 | mr_ibuf route result to request | 2 cycles (budget) | 2 cycles | unit-ibuf |
 | mr_ibuf grant to first flit | 2 cycles (budget) | 2 cycles | unit-ibuf |
 | mr_ibuf row bus rate, two VCs backlogged, 1 to 9 flits | 0.95 flit per cycle | 1.00 | unit-ibuf |
-| mr_ibuf row bus rate, one VC backlogged, 1 to 9 flits | 0.95 flit per cycle | 0.98 | unit-ibuf |
+| mr_ibuf row bus rate, one VC backlogged, 1 to 9 flits | 0.95 flit per cycle | 1.00 | unit-ibuf |
+| mr_ibuf one flow under the lane timing, 1-flit packets, one class and both classes | 0.5 flit per cycle | 0.502 and 0.915 | unit-ibuf |
+| mr_ibuf one flow under the lane timing, 2 to 9 flits, lowest of one class and both classes | 0.9 flit per cycle | 0.987 | unit-ibuf |
 | mr_ibuf intake to row bus, read engine waiting | 4 cycles (budget) | 4 cycles | unit-ibuf |
 | mr_ibuf row buffer room return to head on the row bus | 3 cycles (budget) | 3 cycles | unit-ibuf |
 | mr_col lane to grant | 2 cycles (budget) | 2 cycles | unit-col |
@@ -214,16 +219,15 @@ and in dv/known_failures.txt.
 | Item | Reason |
 |---|---|
 | Uniform throughput at the old grant cap | With GNT_CAP at 27, the reset value of the first plan, make perf-uniform accepted 0.842 of port capacity against 0.90 (an earlier revision, seed 1). The reset value is now 54 (doc/architecture.rst section 3.2), which gives 0.925. Software that lowers GNT_CAP below about 40 gives up throughput. |
-| Single flow below link rate | top2-flow fails. One input to one output VC reaches 0.25, 0.50 and 0.75 of link rate for 1 to 3 flits, 1.00 for 4 and 5 flits and 0.86, 0.78, 0.73 and 0.69 for 6 to 9 flits, against 0.5 for one flit and 0.9 for two and more. Up to four flits the lane loop sets the rate. A lane is granted at most every four cycles, and with two-request slots the slot never holds two ungranted requests when the allocator looks at it, so no two-request grant forms. From six flits the row buffer room loop sets it. A head waits for the room of the flits before it, and a flit on the row bus in cycle t frees room for a head on the row bus in cycle t + 5. Packets alternating between the two classes reach 0.498 for one flit, 0.92 for two and at least 0.90 for three to nine. The fix needs four-entry request slots with four outstanding requests per target, and a row buffer room return one cycle shorter or a deeper row buffer. |
 | mr_col misses its charge budget | make synth gives credit.cnt_shared[5] to credit.charge_valid a setup slack of -246.7 ps (10 charge outputs fail, total -1,952.9 ps). The counters arrive at 30 % of the period, and the stage 2 compare, eligibility, VC arbiter and charge OR take 717 ps against an output budget of 50 %. The path crosses from mr_col into the mr_tx counters with no flop between. Taken together, the mr_tx counter flop (113 ps), this logic (717 ps) and the mr_tx charge logic (730 ps) fit in the period before wires, but the path has not been timed across both units in one run. The fix, not made yet, is to compare the counters in stage 1 and clear the flag of a VC and pool charged in the previous cycle. |
 | mr_ibuf misses 425 MHz | make synth gives row.gnt[88] to u_store.u_side.rd_data[0] a setup slack of -105.6 ps. The grant arrives at 30 % of the period and goes through the dispatch choice straight into the read of the sideband RAM, a path that the same-cycle start of a chosen packet added. The grant leaves a tile flop, so the input budget is pessimistic, but the path has not been timed across the tile and mr_ibuf. |
-| Synthesis figures from two revisions | mr_rx, mr_tile_slots, mr_tile_switch, mr_col and mr_csr were synthesized before the denial, link-state and congestion changes of this release. mr_ibuf, mr_adapt, mr_vcsel, mr_route and mr_tx were synthesized again afterwards. |
+| Synthesis figures from two revisions | mr_rx, mr_col and mr_csr were synthesized before the denial, link-state and congestion changes of this release. mr_adapt, mr_vcsel, mr_route and mr_tx were synthesized again afterwards. mr_ibuf, mr_tile_slots and mr_tile_switch have not been synthesized since the four-request slots, the eight-packet window and the 13-flit row buffers, which add flops to all three and a path from row.gnt through the outstanding-request count in mr_ibuf_window. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
 | Order check skips moved packets | A packet that moves to its alternate route may leave after younger packets of its input VC (doc/interface.rst section 10). The scoreboard cannot tell a moved packet from one routed Valiant at its head, so it does not check the order of a pair in which either packet leaves on a route that only Valiant allows. Ordered packets are always checked. |
 | Generate-loop history in assertions | Verilator 5.052 shares $past and \|=> between the instances of a generate loop. mr_cong_chk keeps its per-port history in flops for that reason, but the per-port $stable and \|=> properties of mr_top_chk have not been audited for it and may check less than they state. |
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
-| Six mutants survive, new units have none | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. mr_cong, mr_tx_metric, mr_col_load, mr_ibuf_free and the denial logic have no rows in the table yet. |
+| Five mutants survive, new units have none | M07, M12, M21, M24 and M30 of dv/mutants.tsv were not caught by their unit tests in the last run of the mutant check, which was before the four-request slots. Each needs a new test or an equivalence proof. M04 went with the window settle count that it mutated. mr_cong, mr_tx_metric, mr_col_load, mr_ibuf_free and the denial logic have no rows in the table yet. |
 | Missing tests | A hot spot with a late-starting input (review S3) and top-level tests at TILE_DIM 4 and 8 are not in the test list. A full-size test does not fit in it, because the full-size build alone takes about an hour. |
 | No layout or coverage | make pnr and the coverage target are not set up. |
 
