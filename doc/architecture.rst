@@ -161,8 +161,8 @@ grant always takes the first two entries of the slot.
 
 A second request on the request bus in cycle r is shown as present from cycle
 r + 1, one cycle before it is in the slot. An input sends one request per
-cycle, so if the second request showed only at r + 2 like the first, the
-first grant of every flow would cover a single request.
+cycle. If the second request showed only at r + 2 like the first, the first
+grant of every flow would cover a single request.
 
 Timing of a lane is fixed, because the allocator's blackout (section 3.2)
 depends on it. A request seen on the request bus in cycle r shows on the lane
@@ -245,18 +245,18 @@ slot holds four requests. The count includes the request on the bus, so
 requests for one target may leave in consecutive cycles. A grant stops
 counting in the cycle it is on gnt.
 
-A single flow of 1-flit packets sets these depths. A lane is granted at most
-every four cycles (section 3.2), so half a packet per cycle needs a
+A single flow of 1-flit packets sets these depths. Because a lane is granted
+at most every four cycles (section 3.2), half a packet per cycle needs a
 two-request grant every four cycles. The slot must hold both requests when
 the allocator looks at the lane and receive the next two before the next
-look, so it holds up to four. The window sees a grant one cycle after the
-slot, so a grant leaves the count as soon as it is on gnt. Counted one cycle
-later, it would hold back the requests for the next two-request grant. A
-window place turns over in about ten cycles at this rate (fill, request, the wait for a
-two-request grant, dispatch and refill), so half a packet per cycle needs
-more than four places. WINDOW_K is 8 because the tag holds the place in
-whole bits. With WINDOW_K at 4 the flow reached 0.39 of the link rate in the
-unit-ibuf flow phase.
+look, which takes four entries. The window sees a grant one cycle after the
+slot, and the grant leaves the count in that cycle. Counted one cycle later,
+it would hold back the requests for the next two-request grant. A window
+place turns over in about ten cycles at this rate (fill, request, the wait
+for a two-request grant, dispatch and refill), and half a packet per cycle
+therefore needs more than four places. WINDOW_K is 8 because the tag holds
+the place in whole bits. With WINDOW_K at 4 the flow reached 0.39 of the
+link rate in the unit-ibuf flow phase.
 
 3.2 Allocation
 --------------
