@@ -47,11 +47,14 @@ The following is built and tested in this release.
   reset.
 - 512-flit shared input buffer per port in a 1R1W RAM. The slot links and
   sideband, the free list, the packet descriptors and the window wait lists
-  are 1R1W RAMs too, none of them loaded at reset. A four-packet request
+  are 1R1W RAMs too, none of them loaded at reset. An eight-packet request
   window per VC, cut-through dispatch at one flit per cycle and drop
   handling.
-- Request slots of two requests, age-ordered lanes, row buffers and an 8 x 8
-  subswitch with age arbiters in every tile.
+- Request slots of four requests, age-ordered lanes, 13-flit row buffers and
+  an 8 x 8 subswitch with age arbiters in every tile. One flow from one input
+  to one output VC reaches 0.50 of the link rate with 1-flit packets, the
+  most that a lane granted two requests every four cycles allows, and at
+  least 0.98 with 2 to 9 flits (top2-flow).
 - Per-output credit allocator with blackout, two-request grants, a cap on
   granted and unsent flits, drop grants and an epoch across link drops. The
   allocator passes its own testbench and the top-level credit tests.
@@ -155,7 +158,6 @@ made.
 
 | Row | Unit | Test or proof | Outcome |
 |---|---|---|---|
-| M04 | mr_ibuf_route | waived | Waived, the window reads enter_fresh only with enter_routed, which implies it |
 | M07 | mr_tile_slots | unit-tile | Killed, a grant return VC arbiter moves its pointer for a grant that stays |
 | M12 | mr_col_alloc | eqy | Proved equivalent |
 | M21 | mr_csr_rrarb | unit-csr | Killed at TILE_DIM 4, one of fifteen events from three ports of a row is lost |
@@ -201,6 +203,8 @@ the last column.
 | mr_ibuf grant to first flit | 3 cycles (budget) | 3 cycles | unit-ibuf |
 | mr_ibuf row bus rate, two VCs backlogged, 1 to 9 flits | 0.95 flit per cycle | 1.00 | unit-ibuf |
 | mr_ibuf row bus rate, one VC backlogged, 1 to 9 flits | 0.95 flit per cycle | 1.00 | unit-ibuf |
+| mr_ibuf one flow under the lane timing, 1-flit packets, one class and both classes | 0.5 flit per cycle | 0.502 and 0.915 | unit-ibuf |
+| mr_ibuf one flow under the lane timing, 2 to 9 flits, lowest of one class and both classes | 0.9 flit per cycle | 0.987 | unit-ibuf |
 | mr_ibuf intake to row bus, read engine waiting | 4 cycles (budget) | 4 cycles | unit-ibuf |
 | mr_ibuf row buffer room return to head on the row bus | 3 cycles (budget) | 3 cycles | unit-ibuf |
 | mr_col lane to grant | 2 cycles (budget) | 2 cycles | unit-col |
@@ -366,14 +370,13 @@ and in dv/known_failures.txt.
 | Item | Reason |
 |---|---|
 | Uniform throughput at the old grant cap | With GNT_CAP at 27, the reset value of the first plan, make perf-uniform accepted 0.842 of port capacity against 0.90 (an earlier revision, seed 1). The reset value is now 54 (doc/architecture.rst section 3.2), which gives 0.925. Software that lowers GNT_CAP below about 40 gives up throughput. |
-| Single flow below link rate | top2-flow fails. One input to one output VC reaches 0.25, 0.50 and 0.75 of link rate for 1 to 3 flits, 1.00 for 4 and 5 flits and 0.86, 0.78, 0.73 and 0.69 for 6 to 9 flits, against 0.5 for one flit and 0.9 for two and more. Up to four flits the lane loop sets the rate. A lane is granted at most every four cycles, and with two-request slots the slot never holds two ungranted requests when the allocator looks at it, so no two-request grant forms. From six flits the row buffer room loop sets it. A head waits for the room of the flits before it, and a flit on the row bus in cycle t frees room for a head on the row bus in cycle t + 5. Packets alternating between the two classes reach 0.498 for one flit, 0.92 for two and at least 0.90 for three to nine. The fix needs four-entry request slots with four outstanding requests per target, and a row buffer room return one cycle shorter or a deeper row buffer. |
 | Synthesis figures from two revisions | mr_rx, mr_tile_slots, mr_tile_switch and mr_csr were synthesized before the denial, link-state and congestion changes of this release. mr_ibuf, mr_adapt, mr_vcsel, mr_route, mr_col and mr_tx were synthesized again afterwards, mr_col and mr_tx last, after the allocator moved its credit compares into stage 1. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
 | Order check skips moved packets | A packet that moves to its alternate route may leave after younger packets of its input VC (doc/interface.rst section 10). The scoreboard cannot tell a moved packet from one routed Valiant at its head, so it does not check the order of a pair in which either packet leaves on a route that only Valiant allows. Ordered packets are always checked. |
 | Generate-loop history in assertions | Verilator 5.052 keeps one history per module for each operand text of $past, $stable, $changed, $rose and $fell, and for the antecedent of a \|=> with a one-cycle consequent. When such an operand names only signals declared inside a generate block, every copy of the block (and every other block that declares the same names) reads the history of the first copy, and the other copies miss failures and report false ones. An operand with a genvar index (out_valid[p]), \|-> ##1, sequences, repetitions and checkers placed or bound once per port keep a history per copy. An audit of rtl/chk, backed by a standalone Verilator test of these forms with the flags of the unit and top-level testbenches and by the generated model of the TILE_DIM 2 top, found no affected property. The per-port properties a_link_reset_hold and a_out_hold of mr_top_chk and a_res_down of mr_tx_chk now keep their history in flops, as mr_cong_chk does, so that a local operand added later cannot break them. mr_col_chk, mr_ibuf_chk, mr_ibuf_deny_chk, mr_tile_slots_chk, mr_tile_deny_chk and mr_tile_switch_chk have no affected property and were not changed (a_blackout of mr_col_chk reads a local signal, but in a repetition). A new per-copy property must keep its history in flops. |
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
-| Two mutants waived | M04 and M24 of dv/mutants.tsv are waived, with their reasons in dv/mutants_waived.txt. M04 is equivalent by reading of the RTL, but its eqy proof across mr_ibuf_route and mr_ibuf_window did not finish within 40 minutes. M24 would need the route pipeline and mr_ibuf in one proof. The whole table has not been run by scripts/mutants_check.sh since M31 to M44 were drawn. |
+| One mutant waived | M24 of dv/mutants.tsv is waived, with its reason in dv/mutants_waived.txt. It would need the route pipeline and mr_ibuf in one proof. M04, also waived before, left the table when the four-request window removed its line. |
 | Late input passed by younger requests | hotspot-late fails at TILE_DIM 4 with seeds 1 to 3, which give the same figures. Inputs 1 to 14 send 9-flit packets to output 0 from the start and input 15 joins after 5,000 cycles. Its first head should leave behind the GNT_CAP flits already granted and one packet of each other input, about 22 heads, within 208 cycles. It leaves after 257 cycles behind 28 heads, and its second head waits 234 cycles. Inputs 12 to 14, which share its tile, send one, one and two packets ahead of it, but every input of tile rows 0 to 2 sends two or three. Inputs 6 and 10 send a packet ahead of it whose predecessor left output 0 more than 130 cycles after the late head arrived, so the late request appears to lose at the allocator to requests of other tiles that are younger by the rule of doc/architecture.rst section 5. The full-size run has not shown yet how far this goes past 640 cycles. |
 | Missing tests | The hot spot with a late-starting input (review S3) is in the test list only at TILE_DIM 2 (top2-hotspot-late), where it cannot tell the ages of review S3 from the fixed ones. hotspot-late was run once at TILE_DIM 4, and make perf-hotspot-late has not been run at full size. Other top-level tests at TILE_DIM 4 and 8 are not in the test list either. A full-size test does not fit in it, because the full-size build alone takes about an hour. |
 | No layout | make pnr is not set up. |
