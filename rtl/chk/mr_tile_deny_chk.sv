@@ -69,7 +69,8 @@ module mr_tile_deny_chk
       for (int lo = 0; lo < TILE_DIM; lo++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           deny_any = deny_any || slot_deny[i][lo][v];
-          deny_second = deny_second || (slot_deny[i][lo][v] && (slot_cancelled[i][lo][v] == 2'b10));
+          deny_second = deny_second || (slot_deny[i][lo][v] && !slot_cancelled[i][lo][v][0]
+              && (slot_cancelled[i][lo][v] != '0));
         end
       end
     end
