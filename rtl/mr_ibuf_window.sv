@@ -130,6 +130,7 @@ module mr_ibuf_window
   logic       [    LEN_BITS-1:0] length_q       [NUM_ENTRIES];
   mr_route_t                     route_q        [NUM_ENTRIES];
   logic       [    AGE_BITS-1:0] age_q          [NUM_ENTRIES];
+  entry_vec_t                    behind_q;
   entry_vec_t                    older_q        [NUM_ENTRIES];
   entry_vec_t                    same_target_q  [NUM_ENTRIES];
   entry_vec_t                    same_buf_q     [NUM_ENTRIES];
@@ -267,6 +268,42 @@ module mr_ibuf_window
           grant_pool[gnt[c].tag1]  = gnt[c].pool;
           grant_epoch[gnt[c].tag1] = gnt[c].epoch;
           grant_drop[gnt[c].tag1]  = gnt[c].drop;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Request age
+  // --------------------------------------------------------------------------
+  // A packet ages only while its request is the first ungranted one of this
+  // input for its output and VC, as in the tile slot, and carries that age
+  // into the fabric. A request that goes out behind a pending one of the same
+  // target holds its age at zero until a grant or denial for that target
+  // arrives.
+  entry_vec_t answered;
+  entry_vec_t queued;
+  entry_vec_t promote;
+
+  always_comb begin
+    answered = grant_hit | deny_hit;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      queued[e]  = (pending & same_target_q[e] & ~answered) != '0;
+      promote[e] = behind_q[e] && ((pending & same_target_q[e] & answered) != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      behind_q <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (enter_valid && (enter_entry == TAG_BITS'(e))) begin
+          behind_q[e] <= 1'b0;
+        end else if (req_win[e]) begin
+          behind_q[e] <= queued[e];
+        end else if (promote[e]) begin
+          behind_q[e] <= 1'b0;
         end
       end
     end
@@ -504,7 +541,15 @@ module mr_ibuf_window
             valid_q[e] <= 1'b0;
           end
 
-          if (valid_q[e] && (age_q[e] != AGE_MAX)) begin
+          // The tile restarted its slot age one cycle before the grant got
+          // here, so a promoted entry starts at 2 to stay one cycle ahead of
+          // the slot, as it does from a request. It starts at 1 when the
+          // grant arrives while its own request is on the bus.
+          if (req_win[e]) begin
+            age_q[e] <= '0;
+          end else if (promote[e]) begin
+            age_q[e] <= (wait_q[e] == '0) ? AGE_BITS'(1) : AGE_BITS'(2);
+          end else if (valid_q[e] && !behind_q[e] && (age_q[e] != AGE_MAX)) begin
             age_q[e] <= age_q[e] + 1'b1;
           end
         end

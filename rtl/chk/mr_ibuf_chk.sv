@@ -75,14 +75,16 @@ module mr_ibuf_chk
     input logic [VC_BITS-1:0] rtres_vc,
 
     // window
-    input logic      [NUM_ENTRIES-1:0] entry_valid,
-    input logic      [NUM_ENTRIES-1:0] entry_routed,
-    input logic      [NUM_ENTRIES-1:0] entry_requested,
-    input logic      [NUM_ENTRIES-1:0] entry_granted,
-    input logic      [NUM_ENTRIES-1:0] route_hit,
-    input logic      [NUM_ENTRIES-1:0] entry_older    [NUM_ENTRIES],
-    input mr_route_t                   entry_route    [NUM_ENTRIES],
-    input logic      [  ROOM_BITS-1:0] room           [   NUM_BUFS],
+    input logic      [ NUM_ENTRIES-1:0] entry_valid,
+    input logic      [ NUM_ENTRIES-1:0] entry_routed,
+    input logic      [ NUM_ENTRIES-1:0] entry_requested,
+    input logic      [ NUM_ENTRIES-1:0] entry_granted,
+    input logic      [ NUM_ENTRIES-1:0] route_hit,
+    input logic      [ NUM_ENTRIES-1:0] entry_older    [NUM_ENTRIES],
+    input mr_route_t                    entry_route    [NUM_ENTRIES],
+    input logic      [    AGE_BITS-1:0] entry_age      [NUM_ENTRIES],
+    input logic      [TIMEOUT_BITS-1:0] entry_wait     [NUM_ENTRIES],
+    input logic      [   ROOM_BITS-1:0] room           [   NUM_BUFS],
 
     // read engine
     input logic [FLITS_BITS-1:0] engine_remain,
@@ -94,6 +96,7 @@ module mr_ibuf_chk
     input logic    [  PORT_BITS-1:0] req_out_port,
     input logic    [    VC_BITS-1:0] req_out_vc,
     input logic    [   TAG_BITS-1:0] req_tag,
+    input logic                      req_cancel,
     input logic                      gnt_valid   [TILE_DIM],
     input mr_gnt_t                   gnt         [TILE_DIM],
     input logic    [NUM_CLASSES-1:0] room_ret    [TILE_DIM],
@@ -432,6 +435,78 @@ module mr_ibuf_chk
   else $error("%m: third outstanding request for one target");
 
   // --------------------------------------------------------------------------
+  // Request ages
+  // --------------------------------------------------------------------------
+  // A requested entry is never older than its request. While a request of
+  // the same target that went out before it is still pending, its age stays
+  // at zero. The order is taken from the request and grant streams.
+  logic [NUM_ENTRIES-1:0] answered;
+  logic [NUM_ENTRIES-1:0] waiting_q;
+  logic [NUM_ENTRIES-1:0] waiting_d;
+  logic                   age_after_request;
+  logic                   age_held;
+
+  always_comb begin
+    logic [NUM_ENTRIES-1:0] pending;
+    answered = '0;
+    for (int c = 0; c < TILE_DIM; c++) begin
+      if (gnt_valid[c]) begin
+        answered[gnt[c].tag0] = 1'b1;
+        if (gnt[c].two) begin
+          answered[gnt[c].tag1] = 1'b1;
+        end
+      end
+    end
+    pending           = entry_valid & entry_requested & ~entry_granted;
+
+    waiting_d         = waiting_q & pending & ~answered;
+    age_after_request = 1'b1;
+    age_held          = 1'b1;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      logic ahead;
+      ahead = 1'b0;
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        if ((j != e) && pending[j] && answered[j]
+            && (entry_route[j].out_port == entry_route[e].out_port)
+            && (entry_route[j].out_vc == entry_route[e].out_vc)) begin
+          waiting_d[e] = 1'b0;
+        end
+        if ((j != e) && pending[j] && !answered[j]
+            && (entry_route[j].out_port == req_out_port)
+            && (entry_route[j].out_vc == req_out_vc)) begin
+          ahead = 1'b1;
+        end
+      end
+      if (req_valid && !req_cancel && (req_tag == TAG_BITS'(e))) begin
+        waiting_d[e] = ahead;
+      end
+
+      if (pending[e] && (32'(entry_age[e]) > 32'(entry_wait[e]))) begin
+        age_after_request = 1'b0;
+      end
+      if (pending[e] && waiting_q[e] && (entry_age[e] != '0)) begin
+        age_held = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= waiting_d;
+    end
+  end
+
+  a_age_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) age_after_request)
+  else $error("%m: requested entry older than its request");
+
+  a_age_held_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) age_held)
+  else $error("%m: entry ages behind a pending request of its target");
+
+  // --------------------------------------------------------------------------
   // Row buffer room
   // --------------------------------------------------------------------------
   int occupancy[NUM_BUFS];
@@ -549,6 +624,8 @@ bind mr_ibuf mr_ibuf_chk u_chk (
     .route_hit       (u_window.route_hit),
     .entry_older     (u_window.older_q),
     .entry_route     (u_window.route_q),
+    .entry_age       (u_window.age_q),
+    .entry_wait      (u_window.wait_q),
     .room            (u_window.room_q),
     .engine_remain   (u_dispatch.remain_q),
     .engine_link     (u_dispatch.link_seen),
@@ -557,6 +634,7 @@ bind mr_ibuf mr_ibuf_chk u_chk (
     .req_out_port    (req.out_port),
     .req_out_vc      (req.out_vc),
     .req_tag         (req.tag),
+    .req_cancel      (req.cancel),
     .gnt_valid       (row.gnt_valid),
     .gnt             (row.gnt),
     .room_ret        (row.room_ret),

@@ -81,6 +81,7 @@ module tb_ibuf;
   int p_tag              [   MAX_PKTS];
   int p_route_cyc        [   MAX_PKTS];
   int p_req_cyc          [   MAX_PKTS];
+  int p_first_cyc        [   MAX_PKTS];
   int p_gnt_cyc          [   MAX_PKTS];
   int p_head_cyc         [   MAX_PKTS];
   int p_write_cyc        [   MAX_PKTS];
@@ -120,6 +121,8 @@ module tb_ibuf;
   int vc_list            [    NUM_VCS] [      $];
   int vc_first           [    NUM_VCS];
   int target_q           [NUM_TARGETS] [      $];
+  int answer_q           [NUM_TARGETS] [      $];
+  int answer_target      [   MAX_PKTS];
   bit tag_busy           [   NUM_TAGS];
   bit grant_en;
   int gnt_min;
@@ -302,6 +305,7 @@ module tb_ibuf;
     p_tag[id]         = -1;
     p_route_cyc[id]   = -1;
     p_req_cyc[id]     = -1;
+    p_first_cyc[id]   = -1;
     p_gnt_cyc[id]     = -1;
     p_head_cyc[id]    = -1;
     p_write_cyc[id]   = -1;
@@ -368,7 +372,10 @@ module tb_ibuf;
       rt_v[i]  = 1'b0;
       rt_id[i] = 0;
     end
-    for (int t = 0; t < NUM_TARGETS; t++) target_q[t].delete();
+    for (int t = 0; t < NUM_TARGETS; t++) begin
+      target_q[t].delete();
+      answer_q[t].delete();
+    end
     for (int k = 0; k < NUM_KEYS; k++) key_q[k].delete();
     f_write_cyc.delete();
     for (int t = 0; t < NUM_TAGS; t++) begin
@@ -428,6 +435,29 @@ module tb_ibuf;
     end else begin
       cov_cancel_kept++;
     end
+  endtask
+
+  // Requests not yet answered on gnt, per target in request order. A packet
+  // ages from its request when none is ahead of it. Otherwise it ages from
+  // the cycle before the first grant or denial for its target that reaches
+  // the input after it, as the tile slot does, but never from before its
+  // request.
+  function automatic int age_start(input int id, input int at);
+    return (at - 1 > p_req_cyc[id]) ? at - 1 : p_req_cyc[id];
+  endfunction
+
+  task automatic answer(input int id, input int at);
+    int target;
+    target = answer_target[id];
+    foreach (answer_q[target][k]) begin
+      if (answer_q[target][k] == id) begin
+        answer_q[target].delete(k);
+        break;
+      end
+    end
+    if (p_first_cyc[id] < 0) p_first_cyc[id] = age_start(id, at);
+    if (answer_q[target].size() != 0 && p_first_cyc[answer_q[target][0]] < 0)
+      p_first_cyc[answer_q[target][0]] = age_start(answer_q[target][0], at);
   endtask
 
   // The packet takes its alternate, as the input must on a denial.
@@ -506,6 +536,9 @@ module tb_ibuf;
 
     p_requested[id]   = 1'b1;
     p_req_cyc[id]     = cyc;
+    p_first_cyc[id]   = (answer_q[target].size() == 0) ? cyc : -1;
+    answer_target[id] = target;
+    answer_q[target].push_back(id);
     p_tag[id]         = int'(req.tag);
     p_ready_at[id]    = cyc + urand(gnt_min, gnt_max);
     tag_busy[req.tag] = 1'b1;
@@ -550,12 +583,13 @@ module tb_ibuf;
         void'(key_q[key].pop_front());
       end
 
-      // The packet sat in the window at least from request to grant, and at
-      // most since its head was written.
+      // The packet aged at least from the start of its age to its grant, and
+      // never before its request became the first unanswered one of its target.
+      if (p_first_cyc[id] < 0) $fatal(1, "tb_ibuf: packet %0d sent without an age start", id);
       if (int'(flit.age) < age_cap(
-              p_gnt_cyc[id] - p_req_cyc[id]
+              p_gnt_cyc[id] - p_first_cyc[id]
           ) || int'(flit.age) > age_cap(
-              cyc - p_write_cyc[id]
+              cyc - p_first_cyc[id]
           ))
         $fatal(
             1,
@@ -563,10 +597,10 @@ module tb_ibuf;
             id,
             flit.age,
             age_cap(
-                p_gnt_cyc[id] - p_req_cyc[id]
+                p_gnt_cyc[id] - p_first_cyc[id]
             ),
             age_cap(
-                cyc - p_write_cyc[id]
+                cyc - p_first_cyc[id]
             )
         );
       bus_age      = int'(flit.age);
@@ -878,6 +912,7 @@ module tb_ibuf;
           grant      = '0;
           grant.tag0 = TAG_BITS'(p_tag[id]);
           grant.deny = 1'b1;
+          answer(id, cyc + 1);
           move_packet(id);
           cov_deny++;
           row.gnt_valid[c] <= 1'b1;
@@ -924,6 +959,7 @@ module tb_ibuf;
               p_gepoch[id] = grant.epoch;
               p_gnt_cyc[id] = cyc + 1;
               tag_busy[p_tag[id]] = 1'b0;
+              answer(id, cyc + 1);
               if (grant.drop) begin
                 ev_expect[EV_DROP_DOWN][p_vc[id]]++;
                 n_finished++;
