@@ -406,6 +406,23 @@ while it is the oldest of its input for that output and VC. A packet in a row
 or column buffer carries the age it had at dispatch, and the buffer counts on
 from it while the packet is at its head. Equal ages are broken round-robin.
 
+The age at dispatch is kept by the window entry in mr_ibuf and follows the
+same rule, so that the allocator, the tile switch and the output arbiter all
+order a packet by the time since it became its input's oldest request for
+that target. An entry's age starts when its request goes out with no other
+request of the input pending for that output and VC. Otherwise it is held at
+zero until the first grant or denial for that target reaches the input. The
+age keeps counting after the grant.
+
+The entry is one cycle older than the tile slot in both cases. The slot takes
+a request one cycle after it is on the request bus, and it restarts its age
+one cycle before the grant reaches the input, so a held entry starts at 2
+(at 1 when the grant arrives in the cycle its own request is on the bus). A
+grant that waits in the tile behind another grant to the same input starts
+the next age later by that wait. mr_ibuf_chk asserts that a requested entry
+is never older than its request and stays at zero while an earlier request
+of its target is pending.
+
 6 Deadlock freedom
 ==================
 

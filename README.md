@@ -157,17 +157,21 @@ the hot output as well. Every head, and the first head of the late input on
 its own, must leave within 9 cycles per other sender plus GNT_CAP plus 28,
 which is 640 cycles at full size. The full-size figure has not been measured
 yet. The same test runs as hotspot-late at the reduced sizes, where seed 1
-gave the results below.
+gave the results below. Seeds 2 and 3 give the same figures at TILE_DIM 4.
 
 | Build | Senders | Bound | Late input, first head | Late input, longest | Other inputs, longest | Result |
 |---|---|---|---|---|---|---|
-| TILE_DIM 2 (top2-hotspot-late) | 3 | 100 cycles | 95 cycles, behind 10 heads | 95 cycles | 46 cycles | pass |
-| TILE_DIM 4 | 15 | 208 cycles | 257 cycles, behind 28 heads | 257 cycles | 198 cycles | fail (known issue) |
+| TILE_DIM 2 (top2-hotspot-late) | 3 | 100 cycles | 77 cycles, behind 8 heads | 77 cycles | 36 cycles | pass |
+| TILE_DIM 4 | 15 | 208 cycles | 185 cycles, behind 20 heads | 185 cycles | 136 cycles | pass |
 
 At TILE_DIM 2 the test cannot tell the fixed ages of review S3 from ages
 that start at window entry. The four-packet windows of the two other senders
 hold no more packets than GNT_CAP and one packet per sender, so both give
-about the same wait there.
+about the same wait there. At TILE_DIM 4 the difference shows. When packets
+still carried the time since window entry into the tile switch and the output
+arbiter, the first head of the late input was granted in its turn but then
+lost the output arbiter to 8 packets granted after it, and waited 257 cycles
+behind 28 heads.
 
 ## Synthesis
 
@@ -181,7 +185,7 @@ into plain ports. The target fails when a unit does not synthesize, a report
 line is missing, check_setup reports a problem, or a setup or hold slack is
 negative. A run of every unit takes about 90 minutes on the 8-core
 development machine shared with other jobs, of which mr_tile_slots takes 30
-and mr_ibuf 9. The table below joins two runs (see the known issues).
+and mr_ibuf 9. The table below joins three runs (see the known issues).
 
 Every port has an input or output delay of 30 % of the period, with minimum
 delays of 60 ps (input) and 0 ps (output). The credit charge and the output
@@ -205,7 +209,7 @@ The results of the last run are listed below. Area includes the macros.
 | mr_route | 11,421 | 3,641.8 | 1,524 | 8 | 561.0 | cfg.group_count[3] to scaled_q[4] |
 | mr_adapt | 5,886 | 613.6 | 202 | 0 | 632.4 | cand.valiant_port[1] to cost_valiant_q[0][8] |
 | mr_vcsel | 780 | 88.5 | 47 | 0 | 1,073.2 | sel.port[0] to rtres.route[10] |
-| mr_ibuf | 73,746 | 18,302.3 | 7,878 | 32 | -105.6 | row.gnt[88] to u_store.u_side.rd_data[0] |
+| mr_ibuf | 77,409 | 18,628.8 | 7,910 | 32 | -136.4 | row.gnt[73] to u_store.u_link read enable |
 | mr_tile_slots | 230,015 | 30,356.8 | 25,344 | 0 | 788.3 | cgnt[83] to gnt_q[0][33] |
 | mr_tile_switch | 274,108 | 36,728.5 | 43,832 | 0 | 1,073.3 | col_id[0] to g_in[7].g_cls[1].u_buf.mem[6][191] |
 | mr_col | 312,835 | 42,735.2 | 55,065 | 0 | -246.7 | credit.cnt_shared[5] to credit.charge_valid |
@@ -227,23 +231,23 @@ flops, at 1,217 ps with a slack of 1,113.5 ps.
 ## Known issues
 
 Every item below is open. Failing tests named here are kept in the test list
-and in dv/known_failures.txt.
+and, except top2-bank-swap, in dv/known_failures.txt.
 
 | Item | Reason |
 |---|---|
 | Uniform throughput at the old grant cap | With GNT_CAP at 27, the reset value of the first plan, make perf-uniform accepted 0.842 of port capacity against 0.90 (an earlier revision, seed 1). The reset value is now 54 (doc/architecture.rst section 3.2), which gives 0.925. Software that lowers GNT_CAP below about 40 gives up throughput. |
 | Single flow below link rate | top2-flow fails. One input to one output VC reaches 0.25, 0.50 and 0.75 of link rate for 1 to 3 flits, 1.00 for 4 and 5 flits and 0.86, 0.78, 0.73 and 0.69 for 6 to 9 flits, against 0.5 for one flit and 0.9 for two and more. Up to four flits the lane loop sets the rate. A lane is granted at most every four cycles, and with two-request slots the slot never holds two ungranted requests when the allocator looks at it, so no two-request grant forms. From six flits the row buffer room loop sets it. A head waits for the room of the flits before it, and a flit on the row bus in cycle t frees room for a head on the row bus in cycle t + 5. Packets alternating between the two classes reach 0.498 for one flit, 0.92 for two and at least 0.90 for three to nine. The fix needs four-entry request slots with four outstanding requests per target, and a row buffer room return one cycle shorter or a deeper row buffer. |
 | mr_col misses its charge budget | make synth gives credit.cnt_shared[5] to credit.charge_valid a setup slack of -246.7 ps (10 charge outputs fail, total -1,952.9 ps). The counters arrive at 30 % of the period, and the stage 2 compare, eligibility, VC arbiter and charge OR take 717 ps against an output budget of 50 %. The path crosses from mr_col into the mr_tx counters with no flop between. Taken together, the mr_tx counter flop (113 ps), this logic (717 ps) and the mr_tx charge logic (730 ps) fit in the period before wires, but the path has not been timed across both units in one run. The fix, not made yet, is to compare the counters in stage 1 and clear the flag of a VC and pool charged in the previous cycle. |
-| mr_ibuf misses 425 MHz | make synth gives row.gnt[88] to u_store.u_side.rd_data[0] a setup slack of -105.6 ps. The grant arrives at 30 % of the period and goes through the dispatch choice straight into the read of the sideband RAM, a path that the same-cycle start of a chosen packet added. The grant leaves a tile flop, so the input budget is pessimistic, but the path has not been timed across the tile and mr_ibuf. |
-| Synthesis figures from two revisions | mr_rx, mr_tile_slots, mr_tile_switch, mr_col and mr_csr were synthesized before the denial, link-state and congestion changes of this release. mr_ibuf, mr_adapt, mr_vcsel, mr_route and mr_tx were synthesized again afterwards. |
+| mr_ibuf misses 425 MHz | make synth gives row.gnt[73] to the read enable of the link RAM a setup slack of -136.4 ps (total -1,158.7 ps). The grant arrives at 30 % of the period and goes through the dispatch choice and the slot lookup straight into the RAM read, a path that the same-cycle start of a chosen packet added. Before the window entries kept the age of section 5 of doc/architecture.rst, the same kind of path ended at the sideband RAM with -105.6 ps. The age logic itself has 582 ps of slack, but it adds load to the grant decode. The grant leaves a tile flop, so the input budget is pessimistic, but the path has not been timed across the tile and mr_ibuf. |
+| Synthesis figures from three revisions | mr_rx, mr_tile_slots, mr_tile_switch, mr_col and mr_csr were synthesized before the denial, link-state and congestion changes of this release. mr_adapt, mr_vcsel, mr_route and mr_tx were synthesized again afterwards, and mr_ibuf once more after its window entries took the request age. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
 | Order check skips moved packets | A packet that moves to its alternate route may leave after younger packets of its input VC (doc/interface.rst section 10). The scoreboard cannot tell a moved packet from one routed Valiant at its head, so it does not check the order of a pair in which either packet leaves on a route that only Valiant allows. Ordered packets are always checked. |
 | Generate-loop history in assertions | Verilator 5.052 keeps one history per module for each operand text of $past, $stable, $changed, $rose and $fell, and for the antecedent of a \|=> with a one-cycle consequent. When such an operand names only signals declared inside a generate block, every copy of the block (and every other block that declares the same names) reads the history of the first copy, and the other copies miss failures and report false ones. An operand with a genvar index (out_valid[p]), \|-> ##1, sequences, repetitions and checkers placed or bound once per port keep a history per copy. An audit of rtl/chk, backed by a standalone Verilator test of these forms with the flags of the unit and top-level testbenches and by the generated model of the TILE_DIM 2 top, found no affected property. The per-port properties a_link_reset_hold and a_out_hold of mr_top_chk and a_res_down of mr_tx_chk now keep their history in flops, as mr_cong_chk does, so that a local operand added later cannot break them. mr_col_chk, mr_ibuf_chk, mr_ibuf_deny_chk, mr_tile_slots_chk, mr_tile_deny_chk and mr_tile_switch_chk have no affected property and were not changed (a_blackout of mr_col_chk reads a local signal, but in a repetition). A new per-copy property must keep its history in flops. |
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
 | Six mutants survive, new units have none | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. mr_cong, mr_tx_metric, mr_col_load, mr_ibuf_free and the denial logic have no rows in the table yet. |
-| Late input passed by younger requests | hotspot-late fails at TILE_DIM 4 with seeds 1 to 3, which give the same figures. Inputs 1 to 14 send 9-flit packets to output 0 from the start and input 15 joins after 5,000 cycles. Its first head should leave behind the GNT_CAP flits already granted and one packet of each other input, about 22 heads, within 208 cycles. It leaves after 257 cycles behind 28 heads, and its second head waits 234 cycles. Inputs 12 to 14, which share its tile, send one, one and two packets ahead of it, but every input of tile rows 0 to 2 sends two or three. Inputs 6 and 10 send a packet ahead of it whose predecessor left output 0 more than 130 cycles after the late head arrived, so the late request appears to lose at the allocator to requests of other tiles that are younger by the rule of doc/architecture.rst section 5. The full-size run has not shown yet how far this goes past 640 cycles. |
-| Missing tests | The hot spot with a late-starting input (review S3) is in the test list only at TILE_DIM 2 (top2-hotspot-late), where it cannot tell the ages of review S3 from the fixed ones. hotspot-late was run once at TILE_DIM 4, and make perf-hotspot-late has not been run at full size. Other top-level tests at TILE_DIM 4 and 8 are not in the test list either. A full-size test does not fit in it, because the full-size build alone takes about an hour. |
+| Ordered flows across a bank swap | top2-bank-swap fails with seed 1. Around the third swap, the old bank routes an ordered packet of input 0 (packet 1846) to output 0, the new bank routes a later packet of its flow (packet 1848) to output 1, and packet 1848 leaves first. No rule of the design keeps an ordered flow in order once a swap moves its destination to another output, and doc/interface.rst section 10 does not say whether it must, because its row for ordered packets assumes one path. The outcome depends on the load of the two outputs. Over seeds 1 to 40 the test fails with seeds 1, 11, 12, 16, 24, 29 and 40. With packet ages taken from window entry it failed with seeds 7, 11, 20, 27 and 40, always in the same way. The test is not in dv/known_failures.txt until the specification settles the case. |
+| Missing tests | The hot spot with a late-starting input (review S3) is in the test list only at TILE_DIM 2 (top2-hotspot-late), where it cannot tell the ages of review S3 from the fixed ones. hotspot-late was run at TILE_DIM 4 with seeds 1 to 3, and make perf-hotspot-late has not been run at full size. Other top-level tests at TILE_DIM 4 and 8 are not in the test list either. A full-size test does not fit in it, because the full-size build alone takes about an hour. |
 | No layout or coverage | make pnr and the coverage target are not set up. |
 
 ## Layout
