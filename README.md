@@ -223,17 +223,21 @@ the hot output as well. Every head, and the first head of the late input on
 its own, must leave within 9 cycles per other sender plus GNT_CAP plus 28,
 which is 640 cycles at full size. The full-size figure has not been measured
 yet. The same test runs as hotspot-late at the reduced sizes, where seed 1
-gave the results below.
+gave the results below. Seeds 2 and 3 give the same figures at TILE_DIM 4.
 
 | Build | Senders | Bound | Late input, first head | Late input, longest | Other inputs, longest | Result |
 |---|---|---|---|---|---|---|
-| TILE_DIM 2 (top2-hotspot-late) | 3 | 100 cycles | 95 cycles, behind 10 heads | 95 cycles | 46 cycles | pass |
-| TILE_DIM 4 | 15 | 208 cycles | 257 cycles, behind 28 heads | 257 cycles | 198 cycles | fail (known issue) |
+| TILE_DIM 2 (top2-hotspot-late) | 3 | 100 cycles | 77 cycles, behind 8 heads | 77 cycles | 36 cycles | pass |
+| TILE_DIM 4 | 15 | 208 cycles | 185 cycles, behind 20 heads | 185 cycles | 136 cycles | pass |
 
 At TILE_DIM 2 the test cannot tell the fixed ages of review S3 from ages
 that start at window entry. The four-packet windows of the two other senders
 hold no more packets than GNT_CAP and one packet per sender, so both give
-about the same wait there.
+about the same wait there. At TILE_DIM 4 the difference shows. When packets
+still carried the time since window entry into the tile switch and the output
+arbiter, the first head of the late input was granted in its turn but then
+lost the output arbiter to 8 packets granted after it, and waited 257 cycles
+behind 28 heads.
 
 ## Coverage
 
@@ -377,8 +381,8 @@ and in dv/known_failures.txt.
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
 | One mutant waived | M24 of dv/mutants.tsv is waived, with its reason in dv/mutants_waived.txt. It would need the route pipeline and mr_ibuf in one proof. M04, also waived before, left the table when the four-request window removed its line. |
-| Late input passed by younger requests | hotspot-late fails at TILE_DIM 4 with seeds 1 to 3, which give the same figures. Inputs 1 to 14 send 9-flit packets to output 0 from the start and input 15 joins after 5,000 cycles. Its first head should leave behind the GNT_CAP flits already granted and one packet of each other input, about 22 heads, within 208 cycles. It leaves after 257 cycles behind 28 heads, and its second head waits 234 cycles. Inputs 12 to 14, which share its tile, send one, one and two packets ahead of it, but every input of tile rows 0 to 2 sends two or three. Inputs 6 and 10 send a packet ahead of it whose predecessor left output 0 more than 130 cycles after the late head arrived, so the late request appears to lose at the allocator to requests of other tiles that are younger by the rule of doc/architecture.rst section 5. The full-size run has not shown yet how far this goes past 640 cycles. |
-| Missing tests | The hot spot with a late-starting input (review S3) is in the test list only at TILE_DIM 2 (top2-hotspot-late), where it cannot tell the ages of review S3 from the fixed ones. hotspot-late was run once at TILE_DIM 4, and make perf-hotspot-late has not been run at full size. Other top-level tests at TILE_DIM 4 and 8 are not in the test list either. A full-size test does not fit in it, because the full-size build alone takes about an hour. |
+| Ordered flows across a bank swap | top2-bank-swap fails with seed 1 and is in dv/known_failures.txt. Around the third swap, the old bank routes an ordered packet of input 0 (packet 1846) to output 0, the new bank routes a later packet of its flow (packet 1848) to output 1, and packet 1848 leaves first. This breaks the rule that ordered packets leave in order for each source and destination pair. No part of the design keeps an ordered flow in order once a swap moves its destination to another output, and doc/interface.rst section 10 assumes that ordered packets take one path. Over seeds 1 to 40 the test fails with seeds 1, 11, 12, 16, 24, 29 and 40, and with packet ages taken from window entry it failed with seeds 7, 11, 20, 27 and 40, always in the same way. A fix must hold the first ordered packet that the new bank routes until every ordered packet that the input routed with the old bank has left its output, and has not been designed yet. |
+| Missing tests | The hot spot with a late-starting input (review S3) is in the test list only at TILE_DIM 2 (top2-hotspot-late), where it cannot tell the ages of review S3 from the fixed ones. hotspot-late was run at TILE_DIM 4 with seeds 1 to 3, and make perf-hotspot-late has not been run at full size. Other top-level tests at TILE_DIM 4 and 8 are not in the test list either. A full-size test does not fit in it, because the full-size build alone takes about an hour. |
 | No layout | make pnr is not set up. |
 
 ## Layout
