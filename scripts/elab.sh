@@ -31,8 +31,9 @@ for dim in "$@"; do
   start=$SECONDS
 
   # read, loops and drivers, latches
+  # The window's request counts unroll past slang's default limit of 4,000.
   yosys -q -l "$log" -p "
-    read_slang -f $list --top $top --allow-toplevel-iface-ports
+    read_slang -f $list --top $top --allow-toplevel-iface-ports --unroll-limit=16384
     hierarchy -top $top
     proc
     check -assert

@@ -29,9 +29,10 @@ export VERILOG_DEFINES = -D MR_RAM_MACROS
 # Synthesis
 # ----------------------------------------------------------------------------
 # Units with interface ports are synthesized as they are, and slang flattens
-# those ports into plain ports named interface.signal.
+# those ports into plain ports named interface.signal. The request counts of
+# the window unroll past slang's default limit of 4,000 loop iterations.
 export SYNTH_HDL_FRONTEND    = slang
-export SYNTH_SLANG_ARGS      = --allow-toplevel-iface-ports
+export SYNTH_SLANG_ARGS      = --allow-toplevel-iface-ports --unroll-limit=16384
 export SYNTH_ARGS            = -noabc
 export SYNTH_MEMORY_MAX_BITS = 4096
 export ADDER_MAP_FILE        =
