@@ -81,37 +81,23 @@ unit-%:
 	  || { echo "FAIL  unit-$* ended without a PASS line"; exit 1; }
 
 # ----------------------------------------------------------------------------
-# CI: lint and elab count as one check each, every test as one
+# CI: the test list, which holds lint and elab as one check each
 # ----------------------------------------------------------------------------
 
 ci:
 	@mkdir -p build/ci; \
 	pattern='^([0-9]+) passed, ([0-9]+) failed$$'; \
-	passed=0; \
-	failed=0; \
-	for check in lint test elab; do \
-	  echo "== $$check"; \
-	  case $$check in \
-	    lint) scripts/lint.sh $(LINT_TOPS) ;; \
-	    test) scripts/run_tests.sh $(TEST_LIST) $(KNOWN_LIST) ;; \
-	    elab) $(MAKE) elab ;; \
-	  esac 2>&1 | tee build/ci/$$check.log; \
-	  rc=$${PIPESTATUS[0]}; \
-	  summary=$$(tail -n 1 build/ci/$$check.log); \
-	  if [[ $$check == test ]]; then \
-	    if [[ $$summary =~ $$pattern ]]; then \
-	      passed=$$((passed + BASH_REMATCH[1])); \
-	      failed=$$((failed + BASH_REMATCH[2])); \
-	      ((rc == 0 || BASH_REMATCH[2] > 0)) || failed=$$((failed + 1)); \
-	    else \
-	      failed=$$((failed + 1)); \
-	    fi; \
-	  elif ((rc == 0)); then \
-	    passed=$$((passed + 1)); \
-	  else \
-	    failed=$$((failed + 1)); \
-	  fi; \
-	done; \
+	scripts/run_tests.sh $(TEST_LIST) $(KNOWN_LIST) 2>&1 | tee build/ci/test.log; \
+	rc=$${PIPESTATUS[0]}; \
+	summary=$$(tail -n 1 build/ci/test.log); \
+	if [[ $$summary =~ $$pattern ]]; then \
+	  passed=$${BASH_REMATCH[1]}; \
+	  failed=$${BASH_REMATCH[2]}; \
+	  ((rc == 0 || failed > 0)) || failed=1; \
+	else \
+	  passed=0; \
+	  failed=1; \
+	fi; \
 	echo "$$passed passed, $$failed failed"; \
 	((failed == 0))
 

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run_tests.sh : run the test list and count the results
+# run_tests.sh : run the test list in parallel and count the results
 # ============================================================================
 # usage: scripts/run_tests.sh [LIST [KNOWN]]
 
@@ -9,10 +9,16 @@ cd "$(dirname "$0")/.."
 
 list=${1:-dv/tests.txt}
 known_list=${2:-dv/known_failures.txt}
-# default limit in seconds, name selection by regular expression
+
+# ----------------------------------------------------------------------------
+# Settings
+# ----------------------------------------------------------------------------
+# default limit in seconds, name selection by regular expression, tests at once
 default_limit=${TEST_TIMEOUT:-600}
 filter=${TEST_FILTER:-}
+jobs=${JOBS:-4}
 out=build/tests
+
 mkdir -p "$out"
 passed=0
 failed=0
@@ -25,7 +31,20 @@ fail() {
   failed=$((failed + 1))
 }
 
-# known failures
+if ((BASH_VERSINFO[0] < 5 || (BASH_VERSINFO[0] == 5 && BASH_VERSINFO[1] < 1))); then
+  fail "run_tests.sh needs bash 5.1 or later, found $BASH_VERSION"
+  echo "$passed passed, $failed failed"
+  exit 1
+fi
+if [[ ! $jobs =~ ^[1-9][0-9]*$ ]]; then
+  fail "JOBS=$jobs is not a positive number"
+  echo "$passed passed, $failed failed"
+  exit 1
+fi
+
+# ----------------------------------------------------------------------------
+# Known failures
+# ----------------------------------------------------------------------------
 if [[ ! -f $known_list ]]; then
   fail "$known_list is missing"
 else
@@ -38,59 +57,175 @@ else
   done <"$known_list"
 fi
 
-# tests
+# ----------------------------------------------------------------------------
+# Test list
+# ----------------------------------------------------------------------------
+names=()
+declare -A limit_of=()
+declare -A command_of=()
+declare -A needs_of=()
+declare -A selected=()
+
 if [[ ! -f $list ]]; then
   fail "$list is missing"
 else
   while read -r -u 3 name command; do
     [[ -z $name || $name == \#* ]] && continue
-    [[ -n $filter && ! $name =~ $filter ]] && continue
-    limit=$default_limit
-    if [[ $command =~ ^timeout=([0-9]+)[[:space:]]+(.*)$ ]]; then
-      limit=${BASH_REMATCH[1]}
-      command=${BASH_REMATCH[2]}
-    fi
     if [[ -n ${seen[$name]:-} ]]; then
       fail "$name  (listed twice in $list)"
       continue
     fi
     seen[$name]=1
+    limit=$default_limit
+    needs=
+    while [[ $command =~ ^(timeout|needs)=([^[:space:]]+)[[:space:]]*(.*)$ ]]; do
+      if [[ ${BASH_REMATCH[1]} == timeout ]]; then
+        limit=${BASH_REMATCH[2]}
+      else
+        needs=${BASH_REMATCH[2]}
+      fi
+      command=${BASH_REMATCH[3]}
+    done
+    if [[ ! $limit =~ ^[0-9]+$ ]]; then
+      fail "$name  (timeout=$limit is not a number of seconds)"
+      continue
+    fi
     if [[ -z $command ]]; then
       fail "$name  (no command)"
       continue
     fi
-
-    # The limit is sent to the whole process group, so a simulator started
-    # by a make rule is stopped as well.
-    log=$out/$name.log
-    start=$SECONDS
-    timeout --kill-after=10 "$limit" bash -c "$command" </dev/null >"$log" 2>&1
-    rc=$?
-    time=$((SECONDS - start))
-    if ((rc == 124 || (rc == 137 && time >= limit))); then
-      result="timeout after $limit s"
-    else
-      result="exit $rc"
-    fi
-
-    if ((rc == 0)); then
-      passed=$((passed + 1))
-      if [[ -v known[$name] ]]; then
-        echo "PASS  $name  ($time s, listed in $known_list and can be removed)"
-      else
-        echo "PASS  $name  ($time s)"
-      fi
-    elif [[ -v known[$name] ]]; then
-      known_failed=$((known_failed + 1))
-      echo "known-fail  $name  ($result, ${known[$name]})"
-    else
-      fail "$name  ($result, $time s, $log)"
-      tail -n 15 "$log" | sed 's/^/      /'
-    fi
+    names+=("$name")
+    limit_of[$name]=$limit
+    command_of[$name]=$command
+    needs_of[$name]=$needs
   done 3<"$list"
 fi
 
-if ((${#seen[@]} == 0 && failed == 0)); then
+# A test is run when its name matches, and so is the entry it needs, even when
+# the filter leaves that entry out.
+for name in "${names[@]}"; do
+  [[ -n $filter && ! $name =~ $filter ]] && continue
+  while [[ -n $name && -z ${selected[$name]:-} ]]; do
+    selected[$name]=1
+    name=${needs_of[$name]:-}
+  done
+done
+
+queue=()
+for name in "${names[@]}"; do
+  [[ -n ${selected[$name]:-} ]] || continue
+  needs=${needs_of[$name]}
+  if [[ -n $needs && -z ${command_of[$needs]:-} ]]; then
+    fail "$name  (needs $needs, which is not in $list)"
+    continue
+  fi
+  queue+=("$name")
+done
+
+# ----------------------------------------------------------------------------
+# Results
+# ----------------------------------------------------------------------------
+declare -A state=()
+declare -A pid_of=()
+declare -A name_of=()
+declare -A start_of=()
+
+report() {
+  local name=$1 rc=$2 time=$3 result=$4
+  local log=$out/$name.log
+  if ((rc == 0)); then
+    passed=$((passed + 1))
+    state[$name]=passed
+    if [[ -v known[$name] ]]; then
+      echo "PASS  $name  ($time s, listed in $known_list and can be removed)"
+    else
+      echo "PASS  $name  ($time s)"
+    fi
+    return
+  fi
+  state[$name]=failed
+  if [[ -v known[$name] ]]; then
+    known_failed=$((known_failed + 1))
+    echo "known-fail  $name  ($result, ${known[$name]})"
+  else
+    if [[ -f $log ]]; then
+      fail "$name  ($result, $time s, $log)"
+      tail -n 15 "$log" | sed 's/^/      /'
+    else
+      fail "$name  ($result)"
+    fi
+  fi
+}
+
+# ----------------------------------------------------------------------------
+# Scheduler
+# ----------------------------------------------------------------------------
+# Entries start in list order as slots free up. An entry whose need has not
+# finished is passed over, and one whose need failed is reported without
+# running. Each limit counts from the start of its own entry.
+stop_all() {
+  local pid
+  for pid in "${!name_of[@]}"; do
+    kill -TERM "$pid" 2>/dev/null
+  done
+  wait
+  echo "stopped with ${#name_of[@]} tests running"
+  echo "$passed passed, $((failed + 1)) failed"
+  exit 1
+}
+trap stop_all INT TERM
+
+start_test() {
+  local name=$1
+  # The limit is sent to the whole process group, so a simulator started by a
+  # make rule is stopped as well.
+  timeout --kill-after=10 "${limit_of[$name]}" bash -c "${command_of[$name]}" \
+    </dev/null >"$out/$name.log" 2>&1 &
+  pid_of[$name]=$!
+  name_of[$!]=$name
+  start_of[$name]=$SECONDS
+  state[$name]=running
+}
+
+while true; do
+  waiting=()
+  for name in "${queue[@]}"; do
+    needs=${needs_of[$name]}
+    need_state=passed
+    [[ -z $needs ]] || need_state=${state[$needs]:-waiting}
+    if [[ $need_state == failed ]]; then
+      rm -f "$out/$name.log"
+      report "$name" 1 0 "not run, $needs failed"
+    elif ((${#name_of[@]} < jobs)) && [[ $need_state == passed ]]; then
+      start_test "$name"
+    else
+      waiting+=("$name")
+    fi
+  done
+  queue=("${waiting[@]}")
+  if ((${#name_of[@]} == 0)); then
+    for name in "${queue[@]}"; do
+      report "$name" 1 0 "not run, ${needs_of[$name]} never ran"
+    done
+    break
+  fi
+
+  wait -n -p done_pid "${!name_of[@]}"
+  rc=$?
+  name=${name_of[$done_pid]}
+  unset "name_of[$done_pid]"
+  time=$((SECONDS - start_of[$name]))
+  limit=${limit_of[$name]}
+  if ((rc == 124 || (rc == 137 && time >= limit))); then
+    result="timeout after $limit s"
+  else
+    result="exit $rc"
+  fi
+  report "$name" "$rc" "$time" "$result"
+done
+trap - INT TERM
+
+if ((${#selected[@]} == 0 && failed == 0)); then
   fail "no test selected from $list"
 fi
 

@@ -4,7 +4,7 @@
 # ============================================================================
 # Usage: dv/tb/build.sh TILE_DIM
 # The binary is build/verif/td<TILE_DIM>/Vtb. A build newer than every RTL and
-# testbench source is reused. Peak memory and time go to build.time.
+# testbench source is reused. BUILD_JOBS sets the parallel jobs.
 set -euo pipefail
 
 dim=${1:?usage: build.sh TILE_DIM}
@@ -44,28 +44,80 @@ if [[ -x $out/Vtb ]]; then
   fi
 fi
 
-# Verilated flat, the full-size top needs more than 24 GB. The tile is
-# verilated once as a hierarchical block instead, at every size.
+# ----------------------------------------------------------------------------
+# Settings
+# ----------------------------------------------------------------------------
 if ((dim == 8)); then
-  jobs=4
+  jobs=${BUILD_JOBS:-4}
 else
-  jobs=2
+  jobs=${BUILD_JOBS:-2}
 fi
 
+# C++ optimization of the model, the testbench and the run-time library
+opt_fast=-O1
+opt_slow=
+opt_global=-O1
+
+verilator_args=(
+  --cc --exe --hierarchical -j "$jobs"
+  --assert --x-initial unique --x-assign unique -O2 -Wno-fatal
+  --output-split 20000 --output-split-cfuncs 2000
+  +define+MR_TILE_DIM="$dim"
+  rtl/lint_waivers.vlt dv/tb/hier.vlt -f rtl/mr_rtl.f -f rtl/mr_chk.f
+  --top-module mr_top
+  -CFLAGS "-std=c++17 -DMR_TILE_DIM=$dim -I$root/dv/tb -I$root/sw/include"
+  "${sources[@]}"
+  -o Vtb --Mdir "$out"
+)
+
+# ----------------------------------------------------------------------------
+# Memory sampler
+# ----------------------------------------------------------------------------
+# Sums the resident memory of every process in this build's process group once
+# a second and keeps the peak in build.mem.
+sample_memory() {
+  local group page peak=0 sum
+  group=$(awk '{ sub(/.*\) /, ""); print $3 }' /proc/$$/stat)
+  page=$(getconf PAGESIZE)
+  while true; do
+    # cat, because mawk stops at a process that ends while it is read
+    sum=$(cat /proc/[0-9]*/stat 2>/dev/null | awk -v group="$group" '
+      { sub(/.*\) /, ""); if ($3 == group) total += $22 }
+      END { print total + 0 }' || true)
+    sum=$((${sum:-0} * page / 1024))
+    ((sum > peak)) && peak=$sum && echo "$peak" >"$out/build.mem"
+    sleep 1
+  done
+}
+
+# ----------------------------------------------------------------------------
+# Build
+# ----------------------------------------------------------------------------
+# Verilator with --build hands the hierarchical blocks to make, whose rule for
+# a block names two targets, so a parallel make verilates every block twice at
+# the same time into one folder. The blocks and the top are verilated first,
+# each once, and make then compiles them all in one job pool.
+rm -f "$out/Vtb" "$out/build.mem"
 start=$(date +%s)
-if ! /usr/bin/time -v -o "$out/build.time" \
-  verilator --cc --exe --build -j "$jobs" --assert \
-  --x-initial unique --x-assign unique -O2 -Wno-fatal \
-  --hierarchical \
-  +define+MR_TILE_DIM="$dim" \
-  rtl/lint_waivers.vlt dv/tb/hier.vlt -f rtl/mr_rtl.f -f rtl/mr_chk.f \
-  --top-module mr_top \
-  -CFLAGS "-std=c++17 -DMR_TILE_DIM=$dim -I$root/dv/tb -I$root/sw/include" \
-  "${sources[@]}" \
-  -o Vtb --Mdir "$out" >"$out/build.log" 2>&1; then
+sample_memory &
+sampler=$!
+trap 'kill $sampler 2>/dev/null' EXIT
+
+status=0
+{
+  /usr/bin/time -v -o "$out/verilate.time" verilator "${verilator_args[@]}" &&
+    /usr/bin/time -v -o "$out/build.time" \
+      make -C "$out" -f Vmr_top_hier.mk -j "$jobs" hier_build \
+      OPT_FAST="$opt_fast" OPT_SLOW="$opt_slow" OPT_GLOBAL="$opt_global"
+} >"$out/build.log" 2>&1 || status=1
+
+if ((status != 0)); then
   tail -n 40 "$out/build.log"
   echo "FAIL  build of td$dim, see $out/build.log"
   exit 1
 fi
-peak=$(awk -F': ' '/Maximum resident set size/ { printf "%.1f", $2 / 1048576 }' "$out/build.time")
-echo "built $out/Vtb in $(($(date +%s) - start)) s, largest process ${peak} GB"
+
+largest=$(awk -F': ' '/Maximum resident set size/ { if ($2 > m) m = $2 } END { printf "%.1f", m / 1048576 }' \
+  "$out/verilate.time" "$out/build.time")
+total=$(awk '{ printf "%.1f", $1 / 1048576 }' "$out/build.mem")
+echo "built $out/Vtb in $(($(date +%s) - start)) s, peak ${total} GB, largest process ${largest} GB"

@@ -4,6 +4,20 @@
 
 `verilator_config
 
-// The tile is verilated once and its model is shared by all of its instances.
-// Its bound checkers sit in its sub-blocks, where the parent build never binds.
+// Each block is verilated once per parameter set and its model is shared by
+// all of its instances. A block's bound checkers sit in its sub-blocks, where
+// the parent build never binds.
 hier_block -module "mr_tile"
+
+// Per-port sub-blocks with flat ports
+hier_block -module "mr_col_out"
+hier_block -module "mr_col_load"
+hier_block -module "mr_rx_event"
+hier_block -module "mr_tx_metric"
+hier_block -module "mr_ram_1r1w"
+
+// Not blocks: mr_rx, mr_ibuf, mr_col and mr_tx have modport ports, which are
+// refused at a block boundary. The checkers read registers inside mr_col_buf,
+// mr_col_alloc, mr_rx_credit and the mr_ibuf sub-blocks, and a block shows
+// only its ports, so these stay flat as well. The mr_ibuf checker reads only
+// the ports of its RAMs, which a block allows.
