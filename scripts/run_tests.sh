@@ -126,7 +126,6 @@ done
 # Results
 # ----------------------------------------------------------------------------
 declare -A state=()
-declare -A pid_of=()
 declare -A name_of=()
 declare -A start_of=()
 
@@ -181,7 +180,6 @@ start_test() {
   # make rule is stopped as well.
   timeout --kill-after=10 "${limit_of[$name]}" bash -c "${command_of[$name]}" \
     </dev/null >"$out/$name.log" 2>&1 &
-  pid_of[$name]=$!
   name_of[$!]=$name
   start_of[$name]=$SECONDS
   state[$name]=running

@@ -8,12 +8,6 @@
 // all of its instances. A block's bound checkers sit in its sub-blocks, where
 // the parent build never binds.
 hier_block -module "mr_tile"
-
-// Per-port sub-blocks with flat ports
-hier_block -module "mr_col_out"
-hier_block -module "mr_col_load"
-hier_block -module "mr_rx_event"
-hier_block -module "mr_tx_metric"
 hier_block -module "mr_ram_1r1w"
 
 // Not blocks: mr_rx, mr_ibuf, mr_col and mr_tx have modport ports, which are
@@ -21,3 +15,8 @@ hier_block -module "mr_ram_1r1w"
 // mr_col_alloc, mr_rx_credit and the mr_ibuf sub-blocks, and a block shows
 // only its ports, so these stay flat as well. The mr_ibuf checker reads only
 // the ports of its RAMs, which a block allows.
+
+// Keep mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric flat. As blocks
+// they shortened top2-random seed 1 from 12460 to 12359 cycles (both passing),
+// and a build option must not change the simulated behaviour. The cause is
+// not known yet.

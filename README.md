@@ -93,33 +93,69 @@ must be on PATH. The test command is
 make ci
 ```
 
-which runs `make lint`, `make test` and `make elab` and ends with a line
-`N passed, N failed`. The test list is dv/tests.txt and the failing tests that
-are kept in it are listed, with reasons, in dv/known_failures.txt. The list
-holds the unit testbenches of mr_rx (with the route pipeline), mr_ibuf,
-mr_tile, mr_col (with mr_tx) and mr_csr, the reference model self-test, the
-top-level tests at TILE_DIM 2, the SymbiYosys proofs (`make formal`,
-doc/architecture.rst section 10) and the mutant check. `.ci/run` installs
-what is missing and runs the same command. A full `.ci/run` in a fresh clone
-with an empty HOME took 43 minutes on the 8-core development machine, beside
-a full-size build, and ended with 44 passed, 0 failed and the 2 known
-failures of dv/known_failures.txt. `make model` runs the Murphi models with
-rumur, and `make synth` runs the unit synthesis below. Neither is part of
-CI.
+which runs the test list dv/tests.txt with scripts/run_tests.sh and ends with
+a line `N passed, N failed`. The failing tests that are kept in the list are
+listed, with reasons, in dv/known_failures.txt. The list holds, in this order:
 
-The top-level testbench is built by `bash dv/tb/build.sh DIM`. At every size
-the tile is verilated once as a hierarchical block (dv/tb/hier.vlt) and shared
-by all tile instances. The full-size build (TILE_DIM 8, four jobs) is measured
-in the following table, with memory taken as the sum of the resident memory of
-all build processes, sampled every second.
+- the top-level testbench builds at TILE_DIM 8, 2 and 4,
+- the mutant check, the SymbiYosys proofs (`make formal`,
+  doc/architecture.rst section 10), `make lint` and `make elab`,
+- the unit testbenches of mr_rx (with the route pipeline), mr_ibuf, mr_tile,
+  mr_col (with mr_tx) and mr_csr, and the reference model self-test,
+- the full-size sample (smoke and directed), smoke, random and directed at
+  TILE_DIM 4, and the top-level tests at TILE_DIM 2.
 
-| Build | Wall time | Peak memory | Largest process |
-|---|---|---|---|
-| dv/tb/build.sh 8 | 55 min | 6.2 GB | 4.1 GB (verilation of mr_top) |
+At full size the directed test sends every phase and level between six
+inputs and six outputs drawn at random in each of its five role layouts,
+while at TILE_DIM 2 and 4 it covers every pair. The full-size smoke test sends
+one packet from every input to every output.
 
-The time was taken while other builds shared the machine. A full-size run
-simulates about 20 to 30 cycles per second, so the requirement figures are
-measured with the make targets below and are not part of the test list.
+scripts/run_tests.sh runs JOBS entries at once (4 by default, which fits the
+24 GB and 8 cores of the development machine) and starts them in list order,
+so the full-size build starts first and overlaps the rest. An entry with
+`needs=NAME` waits until that entry has passed, and is counted as failed
+without running when it fails. The limit of an entry counts from its own
+start. Every entry writes build/tests/NAME.log, and TEST_FILTER (a regular
+expression) selects entries by name together with the builds they need.
+`.ci/run` installs what is missing and runs `make ci`. A whole run of this
+list has not been timed yet. `make model` runs the Murphi models with rumur,
+and `make synth` runs the unit synthesis below. Neither is part of CI.
+
+The top-level testbench is built by `bash dv/tb/build.sh DIM`, with BUILD_JOBS
+parallel jobs (4 at TILE_DIM 8 and 2 below). The tile and the RAM wrapper are
+verilated once each as hierarchical blocks (dv/tb/hier.vlt) and shared by all
+of their instances. mr_rx, mr_ibuf, mr_col and mr_tx cannot be blocks, because
+they have modport ports and their checkers read registers inside them.
+Verilator generates the code of every instance of these units separately,
+which is what makes the full-size model large. The blocks and the top are
+verilated first, each once, and make then compiles them in one pool, with the
+model code at -O1 and its start-up code unoptimized. The assertions and the
+x-initial settings are those of the earlier build.
+
+The builds were measured on the development machine while it was shared with
+other builds, at a load average of 20 to 45 on its 8 cores, so the wall times
+are long against the CPU times. Memory is the sum of the resident memory of
+all build processes, sampled every second (build.mem beside the binary). CPU
+time is the user and system time of all build processes. The measured builds
+are listed in the following table.
+
+| Build | Blocks | Jobs | Wall time | CPU time | Peak memory | Largest process |
+|---|---|---|---|---|---|---|
+| dv/tb/build.sh 8, earlier flow | mr_tile | 4 | 55 min | not recorded | 6.2 GB | 4.1 GB (verilation of mr_top) |
+| dv/tb/build.sh 2, earlier flow | mr_tile | 2 | 15.5 min | 5.6 min | not sampled | 0.3 GB |
+| dv/tb/build.sh 2 | mr_tile, mr_ram_1r1w | 2 | 24.6 min | 4.7 min | 1.0 GB | 0.3 GB |
+| dv/tb/build.sh 4 | mr_tile, mr_ram_1r1w | 2 | 22.7 min | 12.3 min, testbench files reused | 1.1 GB | 0.8 GB |
+
+The full-size build of this flow has not been run to the end. One with four
+more blocks (mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric, dropped
+afterwards, see dv/tb/hier.vlt) verilated in 21 minutes (7.9 minutes of CPU,
+4.2 GB in the mr_top verilation and 7.9 GB in all) into 525 MB of C++, and
+compiled 39 % of it in the next 46 minutes before it was stopped. The full-size
+tests have not been run with this flow either. Run side by side at TILE_DIM 2,
+top2-random took 15.4 s with this build and 16.4 s with the earlier one, with
+12,460 cycles in both. A full-size run of the earlier build simulated about 20
+to 30 cycles per second, so the requirement figures are measured with the make
+targets below and are not part of the test list.
 
 ## Measured results
 
@@ -224,7 +260,8 @@ and in dv/known_failures.txt.
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
 | Six mutants survive, new units have none | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. mr_cong, mr_tx_metric, mr_col_load, mr_ibuf_free and the denial logic have no rows in the table yet. |
-| Missing tests | A hot spot with a late-starting input (review S3) and top-level tests at TILE_DIM 4 and 8 are not in the test list. A full-size test does not fit in it, because the full-size build alone takes about an hour. |
+| Hierarchical blocks change a cycle count | With mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric verilated as hierarchical blocks, top2-random seed 1 passed in 12,359 cycles instead of the 12,460 of the earlier build and of the build with the tile and the RAM wrapper as blocks. The cycle count does not depend on the random initial values. The four units stay flat in the testbench build until the cause is known. |
+| Missing tests | A hot spot with a late-starting input (review S3) is not in the test list. At full size the list holds only the smoke test and a sampled directed test. |
 | No layout or coverage | make pnr and the coverage target are not set up. |
 
 ## Layout
