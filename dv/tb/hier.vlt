@@ -17,6 +17,6 @@ hier_block -module "mr_ram_1r1w"
 // the ports of its RAMs, which a block allows.
 
 // Keep mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric flat. As blocks
-// they shortened top2-random seed 1 from 12460 to 12359 cycles (both passing),
-// and a build option must not change the simulated behaviour. The cause is
-// not known yet.
+// they took top2-random seed 1 from the 12460 cycles of a flat build to 12359
+// (both passing), and a build option must not change the simulated behaviour.
+// The cause is not known yet.

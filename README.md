@@ -152,8 +152,8 @@ afterwards, see dv/tb/hier.vlt) verilated in 21 minutes (7.9 minutes of CPU,
 4.2 GB in the mr_top verilation and 7.9 GB in all) into 525 MB of C++, and
 compiled 39 % of it in the next 46 minutes before it was stopped. The full-size
 tests have not been run with this flow either. Run side by side at TILE_DIM 2,
-top2-random took 15.4 s with this build and 16.4 s with the earlier one, with
-12,460 cycles in both. A full-size run of the earlier build simulated about 20
+top2-random took 8.9 s with this build, 9.6 s with the earlier one and 8.4 s
+with a flat build (no blocks), with 12,460 cycles in all three. A full-size run of the earlier build simulated about 20
 to 30 cycles per second, so the requirement figures are measured with the make
 targets below and are not part of the test list.
 
@@ -260,7 +260,7 @@ and in dv/known_failures.txt.
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
 | Six mutants survive, new units have none | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. mr_cong, mr_tx_metric, mr_col_load, mr_ibuf_free and the denial logic have no rows in the table yet. |
-| Hierarchical blocks change a cycle count | With mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric verilated as hierarchical blocks, top2-random seed 1 passed in 12,359 cycles instead of the 12,460 of the earlier build and of the build with the tile and the RAM wrapper as blocks. The cycle count does not depend on the random initial values. The four units stay flat in the testbench build until the cause is known. |
+| Hierarchical blocks change a cycle count | With mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric verilated as hierarchical blocks, top2-random seed 1 passed in 12,359 cycles instead of the 12,460 of a flat build, of the earlier build and of the build with the tile and the RAM wrapper as blocks. The cycle count does not depend on the random initial values. The four units stay flat in the testbench build until the cause is known. |
 | Missing tests | A hot spot with a late-starting input (review S3) is not in the test list. At full size the list holds only the smoke test and a sampled directed test. |
 | No layout or coverage | make pnr and the coverage target are not set up. |
 
