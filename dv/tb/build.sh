@@ -53,7 +53,8 @@ else
   jobs=${BUILD_JOBS:-2}
 fi
 
-# C++ optimization of the model, the testbench and the run-time library
+# -O1 compiles in about two thirds of the -Os time with no loss of run speed
+# (top2-random), and the start-up code is left unoptimized
 opt_fast=-O1
 opt_slow=
 opt_global=-O1
