@@ -261,6 +261,7 @@ and in dv/known_failures.txt.
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
 | Six mutants survive, new units have none | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. mr_cong, mr_tx_metric, mr_col_load, mr_ibuf_free and the denial logic have no rows in the table yet. |
 | Hierarchical blocks change a cycle count | With mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric verilated as hierarchical blocks, top2-random seed 1 passed in 12,359 cycles instead of the 12,460 of a flat build, of the earlier build and of the build with the tile and the RAM wrapper as blocks. The cycle count does not depend on the random initial values. The four units stay flat in the testbench build until the cause is known. |
+| TILE_DIM 4 directed test not run to the end | top4-directed covers every input and output pair and had not finished after 21 minutes of CPU time on the development machine, when it was stopped. Its limit in the list is 3,600 s. top4-smoke and top4-random pass in 6 s and 31 s. |
 | Missing tests | A hot spot with a late-starting input (review S3) is not in the test list. At full size the list holds only the smoke test and a sampled directed test. |
 | No layout or coverage | make pnr and the coverage target are not set up. |
 
