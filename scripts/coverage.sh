@@ -151,14 +151,14 @@ run_top() {
 }
 
 if [[ -x $top/Vtb ]]; then
-  pattern='^(top2-[^ ]+)[[:space:]]+(timeout=([0-9]+)[[:space:]]+)?bash dv/tb/run.sh 2 ([^ ]+) ([0-9]+)$'
+  pattern='^(top2-[^ ]+)[[:space:]]+(timeout=([0-9]+)[[:space:]]+)?(needs=[^ ]+[[:space:]]+)?bash dv/tb/run.sh 2 ([^ ]+) ([0-9]+)$'
   while read -r line; do
     [[ $line =~ $pattern ]] || continue
     while (($(jobs -rp | wc -l) >= 2)); do
       wait -n
     done
-    run_top "${BASH_REMATCH[1]}" "${BASH_REMATCH[3]:-600}" "${BASH_REMATCH[4]}" \
-      "${BASH_REMATCH[5]}" &
+    run_top "${BASH_REMATCH[1]}" "${BASH_REMATCH[3]:-600}" "${BASH_REMATCH[5]}" \
+      "${BASH_REMATCH[6]}" &
   done <"$list"
   wait
   # A failure inside a background job shows only in its output.
