@@ -281,32 +281,38 @@ module mr_ibuf_window
   // --------------------------------------------------------------------------
   // A packet ages only while its request is the first ungranted one of this
   // input for its output and VC, as in the tile slot, and carries that age
-  // into the fabric. A request that goes out behind a pending one of the same
-  // target holds its age at zero until a grant or denial for that target
-  // arrives.
-  entry_vec_t answered;
-  entry_vec_t queued;
+  // into the fabric. A request that goes out behind pending ones of the same
+  // target holds its age at zero until every one of them has been granted or
+  // denied. ahead_q keeps those requests, because up to four are pending for
+  // one target and a moved packet can request after younger ones.
+  entry_vec_t ahead_q [NUM_ENTRIES];
   entry_vec_t promote;
 
   always_comb begin
-    answered = valid_q & requested_q & ~granted_q & (grant_hit | deny_hit);
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      queued[e]  = (pending & same_target_q[e]) != '0;
-      promote[e] = behind_q[e] && ((answered & same_target_q[e]) != '0);
+      promote[e] = behind_q[e] && ((ahead_q[e] & pending) == '0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       behind_q <= '0;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        ahead_q[e] <= '0;
+      end
     end else begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (enter_valid && (enter_entry == TAG_BITS'(e))) begin
           behind_q[e] <= 1'b0;
+          ahead_q[e]  <= '0;
         end else if (req_win[e]) begin
-          behind_q[e] <= queued[e];
-        end else if (promote[e]) begin
-          behind_q[e] <= 1'b0;
+          behind_q[e] <= (pending & same_target_q[e]) != '0;
+          ahead_q[e]  <= pending & same_target_q[e];
+        end else begin
+          ahead_q[e] <= ahead_q[e] & pending;
+          if (promote[e]) begin
+            behind_q[e] <= 1'b0;
+          end
         end
       end
     end
