@@ -490,8 +490,10 @@ same rule, so that the allocator, the tile switch and the output arbiter all
 order a packet by the time since it became its input's oldest request for
 that target. An entry's age starts when its request goes out with no other
 request of the input pending for that output and VC. Otherwise it is held at
-zero until the first grant or denial for that target reaches the input. The
-age keeps counting after the grant.
+zero until every request of that target that went out before it has been
+granted or denied. The entry keeps the set of those requests, because up to
+four are pending for one target and a packet moved to its alternate can
+request after younger ones. The age keeps counting after the grant.
 
 The entry is one cycle older than the tile slot in both cases. The slot takes
 a request one cycle after it is on the request bus, and it restarts its age

@@ -443,12 +443,12 @@ module mr_ibuf_chk
   // --------------------------------------------------------------------------
   // Request ages
   // --------------------------------------------------------------------------
-  // A requested entry is never older than its request. While a request of
+  // A requested entry is never older than its request. While any request of
   // the same target that went out before it is still pending, its age stays
   // at zero. The order is taken from the request and grant streams.
   logic [NUM_ENTRIES-1:0] answered;
-  logic [NUM_ENTRIES-1:0] waiting_q;
-  logic [NUM_ENTRIES-1:0] waiting_d;
+  logic [NUM_ENTRIES-1:0] ahead_q           [NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0] ahead_d           [NUM_ENTRIES];
   logic                   age_after_request;
   logic                   age_held;
 
@@ -465,32 +465,22 @@ module mr_ibuf_chk
     end
     pending           = entry_valid & entry_requested & ~entry_granted;
 
-    waiting_d         = waiting_q & pending & ~answered;
     age_after_request = 1'b1;
     age_held          = 1'b1;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      logic ahead;
-      ahead = 1'b0;
-      for (int j = 0; j < NUM_ENTRIES; j++) begin
-        if ((j != e) && pending[j] && answered[j]
-            && (entry_route[j].out_port == entry_route[e].out_port)
-            && (entry_route[j].out_vc == entry_route[e].out_vc)) begin
-          waiting_d[e] = 1'b0;
-        end
-        if ((j != e) && pending[j] && !answered[j]
-            && (entry_route[j].out_port == req_out_port)
-            && (entry_route[j].out_vc == req_out_vc)) begin
-          ahead = 1'b1;
-        end
-      end
+      ahead_d[e] = ahead_q[e] & pending & ~answered;
       if (req_valid && !req_cancel && (req_tag == TAG_BITS'(e))) begin
-        waiting_d[e] = ahead;
+        for (int j = 0; j < NUM_ENTRIES; j++) begin
+          ahead_d[e][j] = (j != e) && pending[j] && !answered[j]
+              && (entry_route[j].out_port == req_out_port)
+              && (entry_route[j].out_vc == req_out_vc);
+        end
       end
 
       if (pending[e] && (32'(entry_age[e]) > 32'(entry_wait[e]))) begin
         age_after_request = 1'b0;
       end
-      if (pending[e] && waiting_q[e] && (entry_age[e] != '0)) begin
+      if (pending[e] && (ahead_q[e] != '0) && (entry_age[e] != '0)) begin
         age_held = 1'b0;
       end
     end
@@ -498,9 +488,13 @@ module mr_ibuf_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      waiting_q <= '0;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        ahead_q[e] <= '0;
+      end
     end else begin
-      waiting_q <= waiting_d;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        ahead_q[e] <= ahead_d[e];
+      end
     end
   end
 
