@@ -52,9 +52,9 @@ The following is built and tested in this release.
   handling.
 - Request slots of four requests, age-ordered lanes, 13-flit row buffers and
   an 8 x 8 subswitch with age arbiters in every tile. One flow from one input
-  to one output VC reaches 0.50 of the link rate with 1-flit packets, the
-  most that a lane granted two requests every four cycles allows, and at
-  least 0.98 with 2 to 9 flits (top2-flow).
+  to one output VC reaches 0.50 of the link rate with 1-flit packets on one
+  class (0.88 on both), the most that a lane granted two requests every four
+  cycles allows, and at least 0.99 with 2 to 9 flits (top2-flow).
 - Per-output credit allocator with blackout, two-request grants, a cap on
   granted and unsent flits, drop grants and an epoch across link drops. The
   allocator passes its own testbench and the top-level credit tests.
@@ -283,8 +283,8 @@ of the test list, with Verilator line and user coverage (`--coverage-line
 --coverage-user`). It then reruns the unit testbenches and every top2 entry
 of dv/tests.txt, each writing its own data file, merges the files of the
 passing tests with verilator_coverage and reports every file of rtl/ except
-the checkers in rtl/chk. The known failure top2-flow is run and reported, but
-its data is left out. Annotated sources are written to build/cov/annotate.
+the checkers in rtl/chk. A known failure of dv/known_failures.txt is run and
+reported, but its data is left out. Annotated sources are written to build/cov/annotate.
 
 Verilator 5.052 places a line point on every block of statements and on every
 arm of an if, else if, else or case item. It places a branch point on the
