@@ -125,6 +125,14 @@ expression) selects entries by name together with the builds they need.
 list has not been timed yet. `make model` runs the Murphi models with rumur,
 and `make synth` runs the unit synthesis below. Neither is part of CI.
 
+The checkers in rtl/chk keep the history of every per-port or per-VC
+property in their own flops. Verilator 5.052 keeps one history per module for
+each operand text of $past, $stable, $changed, $rose and $fell and for the
+antecedent of a one-cycle |=>, so a copy in a generate block whose operand
+names only signals declared inside that block reads the history of the
+first copy. An audit of every checker, backed by a standalone Verilator test
+of these forms, found no property written that way.
+
 The top-level testbench is built by `bash dv/tb/build.sh DIM`, with BUILD_JOBS
 parallel jobs (4 at TILE_DIM 8 and 2 below). The tile and the RAM wrapper are
 verilated once each as hierarchical blocks (dv/tb/hier.vlt) and shared by all
@@ -412,7 +420,6 @@ and in dv/known_failures.txt.
 | Synthesis figures from two revisions | mr_rx, mr_tile_slots, mr_tile_switch and mr_csr were synthesized before the denial, link-state and congestion changes of this release. mr_ibuf, mr_adapt, mr_vcsel, mr_route, mr_col and mr_tx were synthesized again afterwards, mr_col and mr_tx last, after the allocator moved its credit compares into stage 1. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
 | Order check skips moved packets | A packet that moves to its alternate route may leave after younger packets of its input VC (doc/interface.rst section 10). The scoreboard cannot tell a moved packet from one routed Valiant at its head, so it does not check the order of a pair in which either packet leaves on a route that only Valiant allows. Ordered packets are always checked. |
-| Generate-loop history in assertions | Verilator 5.052 keeps one history per module for each operand text of $past, $stable, $changed, $rose and $fell, and for the antecedent of a \|=> with a one-cycle consequent. When such an operand names only signals declared inside a generate block, every copy of the block (and every other block that declares the same names) reads the history of the first copy, and the other copies miss failures and report false ones. An operand with a genvar index (out_valid[p]), \|-> ##1, sequences, repetitions and checkers placed or bound once per port keep a history per copy. An audit of rtl/chk, backed by a standalone Verilator test of these forms with the flags of the unit and top-level testbenches and by the generated model of the TILE_DIM 2 top, found no affected property. The per-port properties a_link_reset_hold and a_out_hold of mr_top_chk and a_res_down of mr_tx_chk now keep their history in flops, as mr_cong_chk does, so that a local operand added later cannot break them. mr_col_chk, mr_ibuf_chk, mr_ibuf_deny_chk, mr_tile_slots_chk, mr_tile_deny_chk and mr_tile_switch_chk have no affected property and were not changed (a_blackout of mr_col_chk reads a local signal, but in a repetition). A new per-copy property must keep its history in flops. |
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
 | One mutant waived | M24 of dv/mutants.tsv is waived, with its reason in dv/mutants_waived.txt. It would need the route pipeline and mr_ibuf in one proof. M04, also waived before, left the table when the four-request window removed its line. |
