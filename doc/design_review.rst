@@ -189,9 +189,10 @@ cases. They are entered here as they were settled in the design.
        first only when no other input waits on that output VC. The packet
        carries that age through the tile switch and the output arbiter.
      - hotspot-late, in which the last input joins a hot spot after 5,000
-       cycles. At TILE_DIM 4 the first head of the late input leaves after
-       185 cycles against a bound of 208 (seeds 1 to 3). top2-hotspot-late
-       passes (77 cycles against 100), but at TILE_DIM 2 it cannot tell these
-       ages from ages that start at window entry. unit-ibuf and mr_ibuf_chk
-       check the age a packet carries. make perf-hotspot-late, the full-size
-       run against 640 cycles, has not been run.
+       cycles. top4-hotspot-late passes, with the first head of the late
+       input leaving after 186 cycles against a bound of 208.
+       top2-hotspot-late passes (78 cycles against 100), but at TILE_DIM 2 it
+       cannot tell these ages from ages that start at window entry. unit-ibuf
+       and mr_ibuf_chk check the age a packet carries. make
+       perf-hotspot-late, the full-size run against 640 cycles, has not been
+       run.

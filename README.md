@@ -270,8 +270,8 @@ gave the results below. Seeds 2 and 3 give the same figures at TILE_DIM 4.
 
 | Build | Senders | Bound | Late input, first head | Late input, longest | Other inputs, longest | Result |
 |---|---|---|---|---|---|---|
-| TILE_DIM 2 (top2-hotspot-late) | 3 | 100 cycles | 77 cycles, behind 8 heads | 77 cycles | 36 cycles | pass |
-| TILE_DIM 4 (top4-hotspot-late) | 15 | 208 cycles | 185 cycles, behind 20 heads | 185 cycles | 136 cycles | pass |
+| TILE_DIM 2 (top2-hotspot-late) | 3 | 100 cycles | 78 cycles, behind 8 heads | 78 cycles | 36 cycles | pass |
+| TILE_DIM 4 (top4-hotspot-late) | 15 | 208 cycles | 186 cycles, behind 20 heads | 186 cycles | 144 cycles | pass |
 
 At TILE_DIM 2 the test cannot tell the fixed ages of review S3 from ages
 that start at window entry. The four-packet windows of the two other senders
