@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, elab, test, model, synth and CI entry points
+# Makefile : lint, elab, test, model, synth, pnr and CI entry points
 # ============================================================================
 
 SHELL     := /bin/bash
@@ -18,6 +18,10 @@ ELAB_DIMS  ?= 2
 # so every unit is elaborated alone at full size.
 ELAB_UNITS ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile mr_col mr_tx mr_cong mr_csr
 SYN_UNITS  ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile_slots mr_tile_switch mr_col mr_tx mr_cong mr_csr
+# Units past 40,000 cells at full size need a reduced size before the flow
+# can take them, and scripts/pnr.sh fails them until one is set up.
+PNR_UNITS  ?= mr_vcsel mr_adapt mr_tx mr_rx mr_route mr_cong mr_ibuf mr_tile_slots mr_tile_switch mr_col mr_csr
+PNR_GATE   ?= mr_tx
 TEST_LIST  ?= dv/tests.txt
 KNOWN_LIST ?= dv/known_failures.txt
 
@@ -28,7 +32,7 @@ ARGS       ?=
 
 rtl_list = $(if $(filter 8,$(1)),rtl/mr_rtl.f,rtl/mr_td$(1).f)
 
-.PHONY: lint elab test model formal synth ci clean perf-latency perf-uniform perf-hotspot perf-adaptive
+.PHONY: lint elab test model formal synth pnr ci clean perf-latency perf-uniform perf-hotspot perf-adaptive
 
 # ----------------------------------------------------------------------------
 # Checks
@@ -55,6 +59,12 @@ model:
 
 synth:
 	@scripts/synth.sh $(SYN_UNITS)
+
+pnr:
+	@status=0; \
+	scripts/pnr.sh $(PNR_UNITS) || status=1; \
+	scripts/pnr_gate.sh $(PNR_GATE) || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Unit testbench: make unit-<name> [DIM=2|4|8] [SEED=n] [ARGS=plusargs]
