@@ -79,9 +79,12 @@ for unit in "${units[@]}"; do
   setup_fast=$(field 'setup_slack BC')
   hold_slow=$(field 'hold_slack WC')
   checks=$(sed -n '/^pnr section checks$/,/^pnr section end$/p' "$check_log" | sed '1d;$d' | grep -c .)
+  # The router's last count backs up its report, which is empty when clean.
   drc=""
-  if [[ -f $reports/5_route_drc.rpt ]]; then
+  drc_count=$(grep -ho 'Number of violations = [0-9]*' "$logs/5_2_route.log" 2>/dev/null | tail -n 1 | tr -dc '0-9')
+  if [[ -f $reports/5_route_drc.rpt && -n $drc_count ]]; then
     drc=$(grep -c 'violation type' "$reports/5_route_drc.rpt")
+    ((drc_count > drc)) && drc=$drc_count
   fi
   missing=()
   for name in unrouted cells area util setup hold setup_fast hold_slow drc memory; do
