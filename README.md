@@ -104,8 +104,8 @@ what is missing and runs the same command. A full `.ci/run` in a fresh clone
 with an empty HOME took 43 minutes on the 8-core development machine, beside
 a full-size build, and ended with 44 passed, 0 failed and the 2 known
 failures of dv/known_failures.txt. `make model` runs the Murphi models with
-rumur, and `make synth` runs the unit synthesis below. Neither is part of
-CI.
+rumur, `make synth` runs the unit synthesis and `make pnr` the unit layout
+below. None of them is part of CI.
 
 The top-level testbench is built by `bash dv/tb/build.sh DIM`. At every size
 the tile is verilated once as a hierarchical block (dv/tb/hier.vlt) and shared
@@ -225,10 +225,72 @@ and in dv/known_failures.txt.
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
 | Six mutants survive, new units have none | M04, M07, M12, M21, M24 and M30 of dv/mutants.tsv are not caught by their unit tests. Each needs a new test or an equivalence proof. mr_cong, mr_tx_metric, mr_col_load, mr_ibuf_free and the denial logic have no rows in the table yet. |
 | Missing tests | A hot spot with a late-starting input (review S3) and top-level tests at TILE_DIM 4 and 8 are not in the test list. A full-size test does not fit in it, because the full-size build alone takes about an hour. |
-| No layout or coverage | make pnr and the coverage target are not set up. |
+| Layout incomplete, no coverage | make pnr routes only the units under 40,000 cells, and not all of them have been run (see Layout). The units above that size, the top level and a top-level test on the synthesized netlist are not set up. The coverage target is not set up. |
 
 ## Layout
 
-The stock OpenROAD flow (make pnr) is not set up yet. It will run at the
-reduced array of TILE_DIM 2, because the full core is far above the flow's
-size for one block.
+`make pnr` takes every unit alone at full size (TILE_DIM 8) through the stock
+OpenROAD flow on ASAP7, from synthesis to a routed and filled block with
+parasitics extracted by OpenRCX. scripts/pnr.sh runs the units one after
+another. syn/pnr.mk reads syn/config.mk and syn/mr_unit.sdc as they are and
+adds the settings that every unit shares for floorplan, placement and timing
+repair: a core utilization of 40 %, a placement density 0.20 above the
+flow's lower bound, repair of every failing endpoint, a hold margin of 20 ps
+and four threads.
+
+syn/pnr_check.tcl reads each routed block with its extracted parasitics at
+the slow (WC) and fast (BC) corners, with the clock propagated. A unit passes
+when every net with two or more connections is routed, the detailed router
+reports no DRC violation, check_setup reports nothing, and setup and hold
+slack are not negative at either corner. A flow that stops or a missing
+figure fails the unit.
+
+scripts/pnr_gate.sh then simulates the routed mr_tx netlist in Icarus Verilog
+with the platform's cell models. Every flop starts at X. The testbench
+(syn/tb_pnr_tx.sv) holds rst_n low for 8 cycles with the link down and the
+fabric flit unknown, then checks in every cycle that each control output is
+known: out_valid, the out_cr fields, out.ready, crret.ready, the credit
+counters, port_up, the event and strobe outputs and the congestion metric.
+It then raises the link and checks one credit message in each direction.
+The payload outputs (out_data, out_vc, out_head, out_tail, out_err and
+out_pool) come from a register without reset and are not checked.
+
+The results of the last run are listed below. Setup slack is taken at WC and
+hold slack at BC, both against the 425 MHz clock (2,353 ps). Cells and area
+count logic cells, buffers and macros, without fill, decap and tap cells.
+Time is the wall time of the flow and memory the peak resident memory of its
+largest step, on the 8-core development machine shared with seven other
+jobs.
+
+| Unit | Cells | Area (um2) | Utilization | Unrouted nets | DRC | Setup slack WC (ps) | Hold slack BC (ps) | Time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|
+| mr_vcsel | 1,003 | 103.4 | 47.9 % | 0 | 0 | 924.3 | 35.9 | 10 min | 1.6 GB |
+| mr_adapt | 6,365 | 653.7 | 43.0 % | 0 | 0 | 423.6 | 35.3 | 29 min | 3.0 GB |
+| mr_tx | 5,334 | 632.0 | 49.4 % | 0 | 0 | 185.5 | 39.5 | 43 min | 2.7 GB |
+| mr_rx | 10,472 | 1,354.4 | 45.4 % | 0 | 0 | 313.3 | 41.7 | 34 min | 3.9 GB |
+
+Every routed unit also had positive hold slack at WC and setup slack at BC.
+The slowest path of mr_tx runs from crret.port_up to out.ready, a crossing
+port whose output budget is half the period. mr_vcsel was run through the
+same flow and check by hand, before scripts/pnr.sh took over. The routed
+mr_tx netlist passed the gate-level test in 43 cycles. A copy of the
+testbench with rst_n held high and the link up from the start failed it,
+with the credit counters, the event output and the metric unknown.
+
+mr_route and mr_cong have not been run yet. From the run times above, mr_route
+(11,421 cells and 8 macros after synthesis) should take about 40 minutes and
+mr_cong (36,880 cells) about two hours.
+
+The units past 40,000 cells (mr_ibuf, mr_tile_slots, mr_tile_switch, mr_col
+and mr_csr) have not been taken through the flow, and scripts/pnr.sh fails
+them until a reduced size is set up, so make pnr fails as well. A list of
+units can be given in PNR_UNITS (for example `make pnr PNR_UNITS=mr_tx`).
+mr_tile_slots, mr_tile_switch, mr_col and mr_csr grow with TILE_DIM and can be
+run at TILE_DIM 2 or 4 by adding MR_TILE_DIM to VERILOG_DEFINES in a second
+flow variant of syn/pnr.mk. mr_ibuf does not shrink with TILE_DIM, because its
+buffer, free list, descriptors and window belong to one port. It must be run
+unit by unit (mr_ibuf_store, mr_ibuf_free, mr_ibuf_window, mr_ibuf_dispatch
+and mr_ibuf_route) with the same SDC, or whole on a machine with more memory
+than the 24 GB that the development machine shares. The top level has not been
+taken through the flow at any size, and no top-level test has been run on the
+synthesized netlist.
