@@ -19,6 +19,6 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 # ----------------------------------------------------------------------------
 # Timing repair
 # ----------------------------------------------------------------------------
-export TNS_END_PERCENT   = 100
+export TNS_END_PERCENT    = 100
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN  = 20

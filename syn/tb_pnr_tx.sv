@@ -7,16 +7,16 @@
 module tb_pnr_tx;
 
   localparam int FAB_FLIT_BITS = 281;
-  localparam int VC_BITS = 3;
-  localparam int NUM_VCS = 8;
-  localparam int CREDIT_BITS = 10;
+  localparam int VC_BITS       = 3;
+  localparam int NUM_VCS       = 8;
+  localparam int CREDIT_BITS   = 10;
   localparam int CR_COUNT_BITS = 4;
-  localparam int CONG_BITS = 4;
-  localparam int METRIC_BITS = 8;
-  localparam int TERM_BITS = 11;
-  localparam int EV_BITS = 8;
-  localparam int RESET_CYCLES = 8;
-  localparam int IDLE_CYCLES = 16;
+  localparam int CONG_BITS     = 4;
+  localparam int METRIC_BITS   = 8;
+  localparam int TERM_BITS     = 11;
+  localparam int EV_BITS       = 8;
+  localparam int RESET_CYCLES  = 8;
+  localparam int IDLE_CYCLES   = 16;
 
   // --------------------------------------------------------------------------
   // Inputs
@@ -26,54 +26,54 @@ module tb_pnr_tx;
   logic                     fab_valid;
   logic [FAB_FLIT_BITS-1:0] fab_flit;
   logic                     charge_valid;
-  logic [      VC_BITS-1:0] charge_vc;
+  logic       [VC_BITS-1:0] charge_vc;
   logic                     charge_pool;
-  logic [              4:0] charge_flits;
+  logic               [4:0] charge_flits;
   logic                     epoch;
-  logic [    TERM_BITS-1:0] unsent;
-  logic [    TERM_BITS-1:0] waiting;
+  logic     [TERM_BITS-1:0] unsent;
+  logic     [TERM_BITS-1:0] waiting;
   logic                     ret_valid;
-  logic [      VC_BITS-1:0] ret_vc;
+  logic       [VC_BITS-1:0] ret_vc;
   logic                     ret_pool;
   logic [CR_COUNT_BITS-1:0] ret_count;
   logic                     port_up;
   logic                     port_up_next;
-  logic [             11:0] metric_weight;
-  logic [  CREDIT_BITS-1:0] credit_ref;
-  logic [             15:0] cong_interval;
-  logic [    CONG_BITS-1:0] field;
+  logic              [11:0] metric_weight;
+  logic   [CREDIT_BITS-1:0] credit_ref;
+  logic              [15:0] cong_interval;
+  logic     [CONG_BITS-1:0] field;
   logic                     out_ready;
   logic                     in_cr_valid;
-  logic [      VC_BITS-1:0] in_cr_vc;
+  logic       [VC_BITS-1:0] in_cr_vc;
   logic                     in_cr_pool;
   logic [CR_COUNT_BITS-1:0] in_cr_count;
-  logic [    CONG_BITS-1:0] in_cr_cong;
+  logic     [CONG_BITS-1:0] in_cr_cong;
 
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  logic                             fab_ready;
-  logic [NUM_VCS*CREDIT_BITS-1:0]   cnt_res;
-  logic [    CREDIT_BITS-1:0]       cnt_shared;
-  logic                             credit_port_up;
-  logic                             ret_ready;
-  logic [        EV_BITS-1:0]       tx_ev;
-  logic                             tx_flit_out;
-  logic                             tx_pkt_out;
-  logic [    METRIC_BITS-1:0]       metric;
-  logic                             cong_up;
-  logic                             out_valid;
-  logic [                255:0]     out_data;
-  logic [        VC_BITS-1:0]       out_vc;
-  logic                             out_head;
-  logic                             out_tail;
-  logic                             out_err;
-  logic                             out_pool;
-  logic                             out_cr_valid;
-  logic [        VC_BITS-1:0]       out_cr_vc;
-  logic                             out_cr_pool;
-  logic [  CR_COUNT_BITS-1:0]       out_cr_count;
-  logic [      CONG_BITS-1:0]       out_cr_cong;
+  logic                           fab_ready;
+  logic [NUM_VCS*CREDIT_BITS-1:0] cnt_res;
+  logic         [CREDIT_BITS-1:0] cnt_shared;
+  logic                           credit_port_up;
+  logic                           ret_ready;
+  logic             [EV_BITS-1:0] tx_ev;
+  logic                           tx_flit_out;
+  logic                           tx_pkt_out;
+  logic         [METRIC_BITS-1:0] metric;
+  logic                           cong_up;
+  logic                           out_valid;
+  logic                   [255:0] out_data;
+  logic             [VC_BITS-1:0] out_vc;
+  logic                           out_head;
+  logic                           out_tail;
+  logic                           out_err;
+  logic                           out_pool;
+  logic                           out_cr_valid;
+  logic             [VC_BITS-1:0] out_cr_vc;
+  logic                           out_cr_pool;
+  logic       [CR_COUNT_BITS-1:0] out_cr_count;
+  logic           [CONG_BITS-1:0] out_cr_cong;
 
   // --------------------------------------------------------------------------
   // Routed netlist
