@@ -229,14 +229,14 @@ and in dv/known_failures.txt.
 
 ## Layout
 
-`make pnr` takes every unit alone at full size (TILE_DIM 8) through the stock
-OpenROAD flow on ASAP7, from synthesis to a routed and filled block with
-parasitics extracted by OpenRCX. scripts/pnr.sh runs the units one after
-another. syn/pnr.mk reads syn/config.mk and syn/mr_unit.sdc as they are and
-adds the settings that every unit shares for floorplan, placement and timing
-repair: a core utilization of 40 %, a placement density 0.20 above the
-flow's lower bound, repair of every failing endpoint, a hold margin of 20 ps
-and four threads.
+`make pnr` takes each unit of fewer than 40,000 cells alone at full size
+(TILE_DIM 8) through the stock OpenROAD flow on ASAP7, from synthesis to a
+routed and filled block with parasitics extracted by OpenRCX. scripts/pnr.sh
+runs the units one after another. syn/pnr.mk reads syn/config.mk and
+syn/mr_unit.sdc as they are and adds the settings that every unit shares for
+floorplan, placement and timing repair: a core utilization of 40 %, a
+placement density 0.20 above the flow's lower bound, repair of every failing
+endpoint, a hold margin of 20 ps and four threads.
 
 syn/pnr_check.tcl reads each routed block with its extracted parasitics at
 the slow (WC) and fast (BC) corners, with the clock propagated. A unit passes
@@ -248,12 +248,12 @@ figure fails the unit.
 scripts/pnr_gate.sh then simulates the routed mr_tx netlist in Icarus Verilog
 with the platform's cell models. Every flop starts at X. The testbench
 (syn/tb_pnr_tx.sv) holds rst_n low for 8 cycles with the link down and the
-fabric flit unknown, then checks in every cycle that each control output is
-known: out_valid, the out_cr fields, out.ready, crret.ready, the credit
-counters, port_up, the event and strobe outputs and the congestion metric.
-It then raises the link and checks one credit message in each direction.
-The payload outputs (out_data, out_vc, out_head, out_tail, out_err and
-out_pool) come from a register without reset and are not checked.
+fabric flit unknown. It checks at the end of reset and in every cycle after it
+that each control output is known: out_valid, the out_cr fields, out.ready,
+crret.ready, the credit counters, port_up, the event and strobe outputs and
+the congestion metric. It then raises the link and checks one credit message
+in each direction. The payload outputs (out_data, out_vc, out_head, out_tail,
+out_err and out_pool) come from a register without reset and are not checked.
 
 The results of the last run are listed below. Setup slack is taken at WC and
 hold slack at BC, both against the 425 MHz clock (2,353 ps). Cells and area
