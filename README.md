@@ -228,13 +228,16 @@ harmless when no lane is valid in the first cycle after reset.
 
 ## Measured results
 
-The requirement figures of doc/interface.rst section 11 were measured on the
-full-size model of this release, with seed 1 and GNT_CAP at its reset value
-of 54. The zero-load latency is the exception. It was measured at TILE_DIM 2
-with `bash dv/tb/run.sh 2 perf-latency 1`, because the full-size model has
-not been run since the grant to first flit step of mr_ibuf became three
-cycles. The unit figures below them were printed by the unit tests named in
-the last column.
+The requirement figures of doc/interface.rst section 11 below were measured
+on the full-size model of the previous release, with seed 1 and GNT_CAP at
+its reset value of 54. The full-size model has not been run since the changes
+of this release (four-request slots, the eight-packet window, 13-flit row
+buffers, the allocator's stage split, the dispatch queue of mr_ibuf and the
+input age rule), so these figures are not yet confirmed for it. The zero-load
+latency is the exception. It was measured at TILE_DIM 2 with
+`bash dv/tb/run.sh 2 perf-latency 1` after the grant to first flit step of
+mr_ibuf became three cycles. The unit figures below them were printed by the
+unit tests named in the last column.
 
 | Figure | Requirement | Measured | Test |
 |---|---|---|---|
