@@ -193,12 +193,14 @@ scripts/mutants_draw.sh 2 mr_cong:2 mr_col_load:3 mr_ibuf_free:3 mr_tx_metric:2 
 ```
 
 In this release the fourteen new rows and the six rows that had survived
-were run one at a time with scripts/mutant_run.sh, at most three at once, on
-the shared development machine. Their outcomes are listed in the following
-table. The other 24 rows were killed in earlier runs and were not run again.
-Because the machine was heavily loaded, M07, M21, M30, M35, M37 and M38 ran
-with MUTANT_TIMEOUT at 3000 s. No full run of scripts/mutants_check.sh was
-made.
+were first run one at a time with scripts/mutant_run.sh. Their outcomes are
+listed in the following table. The whole table was then run by
+scripts/mutants_check.sh inside .ci/run on the landing revision but for one
+change of mr_ibuf_window, which moved the lines of M01, M03, M43 and M44. That
+run gave 35 killed, 2 proved equivalent and 1 waived, and could not apply the
+four moved rows. After their line numbers were moved (same old and new text),
+those four were run alone with scripts/mutant_run.sh and all four were killed
+by unit-ibuf.
 
 | Row | Unit | Test or proof | Outcome |
 |---|---|---|---|
