@@ -195,12 +195,12 @@ scripts/mutants_draw.sh 2 mr_cong:2 mr_col_load:3 mr_ibuf_free:3 mr_tx_metric:2 
 In this release the fourteen new rows and the six rows that had survived
 were first run one at a time with scripts/mutant_run.sh. Their outcomes are
 listed in the following table. The whole table was then run by
-scripts/mutants_check.sh inside .ci/run on the landing revision but for one
-change of mr_ibuf_window, which moved the lines of M01, M03, M43 and M44. That
-run gave 35 killed, 2 proved equivalent and 1 waived, and could not apply the
-four moved rows. After their line numbers were moved (same old and new text),
-those four were run alone with scripts/mutant_run.sh and all four were killed
-by unit-ibuf.
+scripts/mutants_check.sh inside .ci/run on the RTL of this release. Four rows
+(M01, M03, M43 and M44) still named lines that a change of mr_ibuf_window had
+moved, so that run could not apply them, and it gave 35 killed, 2 proved
+equivalent and 1 waived. After their line numbers were moved (same old and
+new text), those four were run alone with scripts/mutant_run.sh and all four
+were killed by unit-ibuf.
 
 | Row | Unit | Test or proof | Outcome |
 |---|---|---|---|
