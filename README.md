@@ -317,33 +317,35 @@ reason, and an entry that matches no point fails the target. The one entry
 holds the macro choice functions of mr_ram_1r1w, which only the synthesis
 build calls.
 
-The figures of the last run are listed in the following table.
+The figures of the coverage entry of the last .ci/run, on the RTL of this
+release, are listed in the following table.
 
 | Figure | Target | Measured |
 |---|---|---|
-| Line points of rtl/ | 90 % | 99.1 % (529 of 534) |
-| Branch points of rtl/ | 90 % | 99.0 % (900 of 909) |
+| Line points of rtl/ | 90 % | 98.6 % (547 of 555) |
+| Branch points of rtl/ | 90 % | 98.7 % (933 of 945) |
 | Cover points of dv/cover_points.txt | every one hit | 25 of 25 hit |
 | Excluded | | 15 line and 11 branch points in mr_ram_1r1w |
 
-The top2 tests alone reach 98.9 % of the line points and 97.9 % of the branch
-points, and miss c_epoch_keep, which unit-col hits.
 The seven cover points of the corner cases in the requirements are listed
-below with their hits in the last run.
+below with their hits in that run.
 
 | Cover point | Checker | Case | Hits |
 |---|---|---|---|
-| c_swap_mid_route | mr_route_chk | Bank swap selected while a head reads its tables | 5 |
-| c_trunc_down | mr_rx_chk | Input link down mid-packet | 143 |
-| c_out_down_mid_packet | mr_tx_chk | Output link down with a packet open on the link | 36 |
-| c_age_tie | mr_age_arb_chk | Two requesters at the saturated age | 11,324 |
-| c_credit_zero_race | mr_tx_chk | Charge that empties a counter in the cycle a credit returns to it | 812 |
-| c_draw_source | mr_route_chk | Valiant draw of the source group, stepped over | 267,142 |
-| c_draw_destination | mr_route_chk | Valiant slot holding the head's destination group | 3,717 |
+| c_swap_mid_route | mr_route_chk | Bank swap selected while a head reads its tables | 3 |
+| c_trunc_down | mr_rx_chk | Input link down mid-packet | 144 |
+| c_out_down_mid_packet | mr_tx_chk | Output link down with a packet open on the link | 42 |
+| c_age_tie | mr_age_arb_chk | Two requesters at the saturated age | 11,967 |
+| c_credit_zero_race | mr_tx_chk | Charge that empties a counter in the cycle a credit returns to it | 681 |
+| c_draw_source | mr_route_chk | Valiant draw of the source group, stepped over | 271,230 |
+| c_draw_destination | mr_route_chk | Valiant slot holding the head's destination group | 3,752 |
 
 The other 18 cover points are the review findings R1, R4, R6 to R12, S1 and
 S2 of doc/design_review.rst and the error interrupt, each named in
-dv/cover_points.txt. The points still missed are listed below.
+dv/cover_points.txt. The points still missed in an earlier run, on the RTL
+before the four-request window and the input age rule, are listed below.
+The run of this release misses 8 line and 12 branch points, against 5 and 9
+then, and the difference has not been traced yet.
 
 | File | Points | Reason |
 |---|---|---|
@@ -354,10 +356,9 @@ dv/cover_points.txt. The points still missed are listed below.
 
 Verilator puts no point on a continuous assignment, so mr_top.sv, mr_ibuf.sv,
 mr_tile.sv, the interfaces and the package carry no points and are not in the
-figures. Expression, toggle and FSM coverage were not measured. A run took 32
-minutes on the 8-core development machine while other builds shared it. The
-top-level build took 10 minutes, the unit testbenches 19 minutes, most of it
-building, and the 36 top2 tests 3 minutes at two at a time.
+figures. Expression, toggle and FSM coverage were not measured. The coverage
+entry took 45 minutes in the last .ci/run, beside the other entries of the
+list.
 
 ## Synthesis
 
