@@ -122,8 +122,15 @@ so the full-size build starts first and overlaps the rest. An entry with
 without running when it fails. The limit of an entry counts from its own
 start. Every entry writes build/tests/NAME.log, and TEST_FILTER (a regular
 expression) selects entries by name together with the builds they need.
-`.ci/run` installs what is missing and runs `make ci`. A whole run of this
-list has not been timed yet. `make model` runs the Murphi models with rumur,
+`.ci/run` installs what is missing and runs `make ci`. One .ci/run in a
+fresh clone with an empty HOME, on the development machine and on the RTL of
+this release, ran every entry of the list as it then stood. Every entry
+passed except mutants, whose table still named four moved lines (see Mutant
+check), and top8-smoke, which is now a known failure, with top2-bank-swap as
+a listed known failure. top8-directed was still running when it was taken out
+of the list. The full-size build took 51 minutes, and coverage and mutants
+45 and 42 minutes beside it. The list has not been run again since the four
+mutant rows were moved and the two full-size entries changed. `make model` runs the Murphi models with rumur,
 `make synth` the unit synthesis and `make pnr` the unit layout below. None of
 them is part of CI.
 
@@ -159,8 +166,12 @@ are listed in the following table.
 | dv/tb/build.sh 2, earlier flow | mr_tile | 2 | 15.5 min | 5.6 min | not sampled | 0.3 GB |
 | dv/tb/build.sh 2 | mr_tile, mr_ram_1r1w | 2 | 24.6 min | 4.7 min | 1.0 GB | 0.3 GB |
 | dv/tb/build.sh 4 | mr_tile, mr_ram_1r1w | 2 | 22.7 min | 12.3 min, testbench files reused | 1.1 GB | 0.8 GB |
+| dv/tb/build.sh 8, in .ci/run | mr_tile, mr_ram_1r1w | 4 | 51 min | not recorded | 14.8 GB | 11.0 GB (verilation of mr_top) |
 
-The full-size build of this flow has not been run to the end. One with four
+The full-size build of this release needs far more memory than the earlier
+one, most of it in the verilation of mr_top, which the window of eight packets
+per VC and its 64 by 64 entry matrices enlarged. It still fits in 24 GB, but
+not beside other large jobs. An earlier attempt with four
 more blocks (mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric, dropped
 afterwards, see dv/tb/hier.vlt) verilated in 21 minutes (7.9 minutes of CPU,
 4.2 GB in the mr_top verilation and 7.9 GB in all) into 525 MB of C++, and
@@ -373,7 +384,7 @@ into plain ports. The target fails when a unit does not synthesize, a report
 line is missing, check_setup reports a problem, or a setup or hold slack is
 negative. A run of every unit takes about 90 minutes on the 8-core
 development machine shared with other jobs, of which mr_tile_slots takes 30
-and mr_ibuf 9. The table below joins runs of two revisions (see the known
+and mr_ibuf 9. The table below joins runs of several revisions (see the known
 issues).
 
 Every port has an input or output delay of 30 % of the period, with minimum
@@ -394,16 +405,16 @@ The results of the last run are listed below. Area includes the macros.
 
 | Unit | Cells | Area (um2) | Flops | Macros | Setup slack (ps) | Critical path |
 |---|---|---|---|---|---|---|
-| mr_rx | 9,504 | 1,238.9 | 1,186 | 0 | 642.6 | port_id[0] to u_credit.pending_q[1][0] |
+| mr_rx | 8,824 | 1,199.6 | 1,186 | 0 | 551.8 | port_id[0] to u_credit.held_q[0][11] |
 | mr_route | 11,421 | 3,641.8 | 1,524 | 8 | 561.0 | cfg.group_count[3] to scaled_q[4] |
 | mr_adapt | 5,886 | 613.6 | 202 | 0 | 632.4 | cand.valiant_port[1] to cost_valiant_q[0][8] |
 | mr_vcsel | 780 | 88.5 | 47 | 0 | 1,073.2 | sel.port[0] to rtres.route[10] |
 | mr_ibuf | 74,809 | 18,371.2 | 7,878 | 32 | 206.2 | rtres.valid to u_route.u_desc macro ren_in |
 | mr_tile_slots | 230,015 | 30,356.8 | 25,344 | 0 | 788.3 | cgnt[83] to gnt_q[0][33] |
-| mr_tile_switch | 274,108 | 36,728.5 | 43,832 | 0 | 1,073.3 | col_id[0] to g_in[7].g_cls[1].u_buf.mem[6][191] |
+| mr_tile_switch | 360,262 | 49,773.4 | 61,816 | 0 | 1,067.9 | col_id[0] to g_in[4].g_cls[0].u_buf.mem[5][100] |
 | mr_col | 320,996 | 43,668.0 | 55,310 | 0 | 45.4 | credit.cnt_res[0] to credit.charge_pool |
 | mr_tx | 3,880 | 517.9 | 444 | 0 | 206.8 | credit.charge_flits[0] to pend_vc_q[0] |
-| mr_csr | 183,864 | 23,720.6 | 24,167 | 0 | 663.5 | rst_n to s_axi_bvalid |
+| mr_csr | 195,391 | 24,689.9 | 24,451 | 0 | 666.9 | rst_n to s_axi_bvalid |
 | mr_cong | 36,880 | 3,086.2 | 1,124 | 0 | 524.6 | cong[2].metric[6] to col_field_q[0][9] |
 
 Each unit except mr_csr and mr_cong is placed 64 times in the core. From the
@@ -425,7 +436,7 @@ and in dv/known_failures.txt.
 | Item | Reason |
 |---|---|
 | Uniform throughput at the old grant cap | With GNT_CAP at 27, the reset value of the first plan, make perf-uniform accepted 0.842 of port capacity against 0.90 (an earlier revision, seed 1). The reset value is now 54 (doc/architecture.rst section 3.2), which gives 0.925. Software that lowers GNT_CAP below about 40 gives up throughput. |
-| Synthesis figures from two revisions | mr_rx, mr_tile_slots, mr_tile_switch and mr_csr were synthesized before the denial, link-state and congestion changes of this release. mr_ibuf, mr_adapt, mr_vcsel, mr_route, mr_col and mr_tx were synthesized again afterwards, mr_col and mr_tx last, after the allocator moved its credit compares into stage 1. |
+| Synthesis figures from several revisions | mr_tile_switch was synthesized on the RTL of this release. mr_col and mr_tx were synthesized after the allocator's stage split, and mr_ibuf after its dispatch queue (+206.2 ps), but before the four-request window, the 13-flit row buffers and the input age rule. mr_rx, mr_route, mr_adapt, mr_vcsel, mr_cong and mr_csr were synthesized on the RTL at the start of this release, and mr_tile_slots before the denial changes of the previous one. Synthesis of mr_ibuf and mr_tile_slots on the RTL of this release was stopped in ABC after 56 and 52 minutes to free memory for CI, so whether mr_ibuf still meets 425 MHz with the eight-packet window and its 64 by 64 request matrices is not known, and the core area above is not that of this release. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
 | Order check skips moved packets | A packet that moves to its alternate route may leave after younger packets of its input VC (doc/interface.rst section 10). The scoreboard cannot tell a moved packet from one routed Valiant at its head, so it does not check the order of a pair in which either packet leaves on a route that only Valiant allows. Ordered packets are always checked. |
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
