@@ -107,17 +107,22 @@ if [[ $command =~ dv/tb/run\.sh\ +([0-9]+) ]]; then
   fi
 fi
 
-# A wall-clock time-out (MUTANT_TIMEOUT seconds, 900 by default) is no kill,
-# the testbench's cycle watchdog is one.
-(cd "$copy" && timeout "${MUTANT_TIMEOUT:-900}" bash -c "$command") >"$copy.test.log" 2>&1
+# A wall-clock time-out (MUTANT_TIMEOUT seconds, 2400 by default) is no kill,
+# the testbench's cycle watchdog is one. The limit covers the unit
+# testbench's own build, which beside the full-size build in CI can take
+# three times as long as on an idle machine.
+limit=${MUTANT_TIMEOUT:-2400}
+start=$SECONDS
+(cd "$copy" && timeout "$limit" bash -c "$command") >"$copy.test.log" 2>&1
 rc=$?
+elapsed=$((SECONDS - start))
 if ((rc == 124)); then
-  echo "mutant $id: test $test timed out (no kill)"
+  echo "mutant $id: test $test timed out after $limit s (no kill)"
   exit 1
 fi
 if ((rc != 0)); then
-  echo "mutant $id: killed by $test ($file:$line)"
+  echo "mutant $id: killed by $test ($file:$line, $elapsed s)"
   exit 0
 fi
-echo "mutant $id: survived $test ($file:$line)"
+echo "mutant $id: survived $test ($file:$line, $elapsed s)"
 exit 1
