@@ -92,6 +92,24 @@ sample_memory() {
 }
 
 # ----------------------------------------------------------------------------
+# Block port check
+# ----------------------------------------------------------------------------
+# Verilator 5.052 copies element i of an unpacked array port of a hierarchical
+# block from word i of the DPI vector, not from word i times the element size,
+# when the element has more than one packed dimension. The model then reads
+# wrong bits without any warning, so the build stops at such a copy.
+check_block_ports() {
+  perl -ne '
+    if (/VL_SET_\w_SVLV\((\d+),\s+(?:handlep__V->)?(\w+)\[(\d+)U?\],\s+\w+ \+ (\d+)\)/
+        && $4 != $3 * int(($1 + 31) / 32)) {
+      print "block port $2\[$3\] copied from word $4 in $ARGV\n";
+      $bad++;
+    }
+    END { exit($bad ? 1 : 0) }
+  ' "$out"/*.cpp "$out"/V*/*.cpp
+}
+
+# ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
 # Verilator with --build hands the hierarchical blocks to make, whose rule for
@@ -107,6 +125,7 @@ trap 'kill $sampler 2>/dev/null' EXIT
 status=0
 {
   /usr/bin/time -v -o "$out/verilate.time" verilator "${verilator_args[@]}" &&
+    check_block_ports &&
     /usr/bin/time -v -o "$out/build.time" \
       make -C "$out" -f Vmr_top_hier.mk -j "$jobs" hier_build \
       OPT_FAST="$opt_fast" OPT_SLOW="$opt_slow" OPT_GLOBAL="$opt_global"
