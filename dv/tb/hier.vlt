@@ -16,7 +16,9 @@ hier_block -module "mr_ram_1r1w"
 // only its ports, so these stay flat as well. The mr_ibuf checker reads only
 // the ports of its RAMs, which a block allows.
 
-// Keep mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric flat. As blocks
-// they took top2-random seed 1 from the 12460 cycles of a flat build to 12359
-// (both passing), and a build option must not change the simulated behaviour.
-// The cause is not known yet.
+// mr_col_out, mr_rx_event and mr_tx_metric work as blocks, with the same
+// port values in every cycle as a flat build, but they made the TILE_DIM 4
+// build slower at the same memory, so they stay flat. mr_col_load cannot be
+// a block. Its lane port is an unpacked array whose elements have two packed
+// dimensions, which the block wrapper of Verilator 5.052 copies at the wrong
+// word offsets (see the block port check in build.sh).
