@@ -147,6 +147,10 @@ parallel jobs (4 at TILE_DIM 8 and 2 below). The tile and the RAM wrapper are
 verilated once each as hierarchical blocks (dv/tb/hier.vlt) and shared by all
 of their instances. mr_rx, mr_ibuf, mr_col and mr_tx cannot be blocks, because
 they have modport ports and their checkers read registers inside them.
+mr_col_load cannot be a block either, because of a Verilator fault (known issue
+"Hierarchical block ports"), and build.sh stops when a verilated block shows
+that fault. mr_col_out, mr_rx_event and mr_tx_metric work as blocks but stay
+flat, because they did not shorten the TILE_DIM 4 build.
 Verilator generates the code of every instance of these units separately,
 which is what makes the full-size model large. The blocks and the top are
 verilated first, each once, and make then compiles them in one pool, with the
@@ -167,6 +171,16 @@ are listed in the following table.
 | dv/tb/build.sh 2 | mr_tile, mr_ram_1r1w | 2 | 24.6 min | 4.7 min | 1.0 GB | 0.3 GB |
 | dv/tb/build.sh 4 | mr_tile, mr_ram_1r1w | 2 | 22.7 min | 12.3 min, testbench files reused | 1.1 GB | 0.8 GB |
 | dv/tb/build.sh 8, in .ci/run | mr_tile, mr_ram_1r1w | 4 | 51 min | not recorded | 14.8 GB | 11.0 GB (verilation of mr_top) |
+| build.sh settings at TILE_DIM 4, this release | mr_tile, mr_ram_1r1w | 2 | 19.6 min | 19.6 min | 2.8 GB | 2.4 GB (verilation of mr_top) |
+| build.sh settings at TILE_DIM 4, this release | mr_tile, mr_ram_1r1w, mr_col_out, mr_rx_event, mr_tx_metric | 2 | 22.5 min | 21.1 min | 2.8 GB | 2.4 GB (verilation of mr_top) |
+
+The last two builds used the settings of build.sh in a separate folder, with
+a testbench whose model wrapper also writes the core's output ports to a file
+every cycle. They ran one after the other beside other builds, so only their
+CPU times and memory compare. The three extra blocks grew the generated C++
+from 184 to 185 MB and added 1.5 minutes of CPU time. Both builds ran
+top4-random seed 1 in 11,377 cycles with the same values on every output port
+in every cycle.
 
 The full-size build of this release needs far more memory than the earlier
 one, most of it in the verilation of mr_top, which the window of eight packets
@@ -178,7 +192,13 @@ afterwards, see dv/tb/hier.vlt) verilated in 21 minutes (7.9 minutes of CPU,
 compiled 39 % of it in the next 46 minutes before it was stopped. The full-size
 tests have not been run with this flow either. Run side by side at TILE_DIM 2,
 top2-random took 8.9 s with this build, 9.6 s with the earlier one and 8.4 s
-with a flat build (no blocks), with 12,460 cycles in all three. A full-size run of the earlier build simulated about 20
+with a flat build (no blocks), with 12,460 cycles in all three. With the RTL of
+this release, top2-random seed 1 takes 12,280 cycles in a flat build and in
+the testbench build. A build that adds mr_col_out, mr_rx_event and
+mr_tx_metric to the blocks gave the same values as the flat build on every
+output port of the core in every cycle of this test and of random seed 2,
+bad-head, length, in-down, cong-field, credit-ovf and adaptive-swap (seed 1).
+A full-size run of the earlier build simulated about 20
 to 30 cycles per second, so the requirement figures are measured with the make
 targets below and are not part of the test list.
 
@@ -443,7 +463,7 @@ and in dv/known_failures.txt.
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
 | One mutant waived | M24 of dv/mutants.tsv is waived, with its reason in dv/mutants_waived.txt. It would need the route pipeline and mr_ibuf in one proof. M04, also waived before, left the table when the four-request window removed its line. |
 | Ordered flows across a bank swap | top2-bank-swap fails with seed 1 and is in dv/known_failures.txt. Around the third swap, the old bank routes an ordered packet of input 0 (packet 1846) to output 0, the new bank routes a later packet of its flow (packet 1848) to output 1, and packet 1848 leaves first. This breaks the rule that ordered packets leave in order for each source and destination pair. No part of the design keeps an ordered flow in order once a swap moves its destination to another output, and doc/interface.rst section 10 assumes that ordered packets take one path. Over seeds 1 to 40 the test fails with seeds 1, 11, 12, 16, 24, 29 and 40, and with packet ages taken from window entry it failed with seeds 7, 11, 20, 27 and 40, always in the same way. A fix must hold the first ordered packet that the new bank routes until every ordered packet that the input routed with the old bank has left its output, and has not been designed yet. |
-| Hierarchical blocks change a cycle count | With mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric verilated as hierarchical blocks, top2-random seed 1 passed in 12,359 cycles instead of the 12,460 of a flat build, of the earlier build and of the build with the tile and the RAM wrapper as blocks. The cycle count does not depend on the random initial values. The four units stay flat in the testbench build until the cause is known. |
+| Hierarchical block ports | Verilator 5.052 copies element i of an unpacked array port of a hierarchical block from word i of the DPI vector instead of word i times the element size when the element has more than one packed dimension, and gives no warning. The lane port of mr_col_load is such a port, so as a block it read the lanes of tile row 1 from the wrong bits, which changed its waiting term and the output metric. This, and not an RTL race, is why the build with mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric as blocks took a different number of cycles. With this release it runs top2-random seed 1 in 12,132 cycles against the 12,280 of a flat build, and the first difference on the core's ports is the congestion field of the credit messages in cycle 1,195. The unit testbench of dv/unit/col, built with mr_col_out, mr_col_load and mr_tx_metric as blocks, fails in cycle 119 on the metric, because the waiting term misses a lane that tile row 1 shows. A small standalone design shows the same fault for input and output ports, and none for an element with one packed dimension. mr_col_load stays flat, and build.sh stops when a verilated block copies a port this way. |
 | Full-size smoke test | top8-smoke fails and is in dv/known_failures.txt. 128 of its 4,096 packets, which the reference model expects to be dropped as unroutable, are not delivered, and the error log overflows in the burst (112 entries lost), so the scoreboard cannot match them to log events. Whether the drops themselves are right has not been traced, so the fault may lie in the test's use of the log or in the RTL. |
 | Missing tests | top8-directed (six by six pairs in each role layout at full size) is not in the test list. It did not finish within 8 minutes in its first run, and after the 51-minute full-size build its run time, up to its 3,600 s limit, would bring CI near its 120-minute limit. top4-directed, which covers every input and output pair at TILE_DIM 4, is not in the list either, because it had not finished after 21 minutes of CPU time. The late-input hot spot at full size (make perf-hotspot-late) has not been run. |
 | Layout incomplete | make pnr routes only the units under 40,000 cells, and not all of them have been run (see Layout). The units above that size, the top level and a top-level test on the synthesized netlist are not set up. |
