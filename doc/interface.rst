@@ -279,10 +279,34 @@ above its input rank is dropped because no legal level is left.
 Software writes table entries only into the bank that no input uses, then
 writes BANK_CTRL to make it the active bank. Each input moves to the new bank
 at its next head, or at once when it holds no head in its route pipeline, so
-every packet is routed by exactly one bank and no packet is lost. BANK_CTRL
-reads back a done bit once every input uses the new bank. A table write to a
-bank that is the selected bank or that any input still uses gets SLVERR and
-changes nothing.
+every packet is routed by exactly one bank and no packet is lost. A table
+write to a bank that is the selected bank or that any input still uses gets
+SLVERR and changes nothing.
+
+A swap can move a flow to another output, so ordered packets are kept in
+order across it. At each input, an ordered packet routed by the new bank
+does not leave the core before every ordered packet that the same input
+routed by the old bank has left it. An old packet has left when its tail
+has been taken on its output link (out_valid and out_ready high), when it
+has been discarded because its output went down (section 4.3), or when it
+has been dropped at the input (section 6). The rule covers every output and
+every VC of the input, also when the old output is held by out_ready for
+any time. The head of the new packet is on out_valid no earlier than the
+cycle after the last such tail was taken. Until then the new packet is held
+at its input before it requests its output, and packets of the same input
+VC for the same output and VC wait behind it (section 10). Packets that are
+not ordered are never held. An ordered packet is held only when its input
+routed an ordered packet with the old bank, and then at the most until
+every ordered packet that any input routed with the old bank has left the
+core.
+
+BANK_CTRL reads back a done bit once every input uses the new bank and every
+ordered packet routed by the old bank has left the core as above. A write
+to BANK_CTRL while the done bit is 0 gets SLVERR and changes nothing, so
+a swap is taken only after the previous one has drained. A read accepted
+after the response of a write that selects the other bank returns the done
+bit of the new swap. A write that selects the bank already selected while
+the done bit is 1 changes nothing.
 
 5.5 Adaptive routing
 --------------------
@@ -452,6 +476,9 @@ Offset   Name             Acc   Reset     Fields
                                           0 turns it off
 0x0020   BANK_CTRL        RW    100       0 selected bank (RW), 8 done (RO):
                                           every input uses the selected bank
+                                          and the other bank's ordered
+                                          packets have left (section 5.4),
+                                          a write while done is 0 is refused
 0x0024   TBL_ADDR         RW    0         8:0 index, 17:16 table (0 group,
                                           1 switch, 2 endpoint), 20 bank
 0x0028   TBL_DATA         WO    -         17:0 entry, written to TBL_ADDR in
@@ -600,8 +627,10 @@ and output VC                              that a packet that moved to its
                                            may leave after younger ones.
 Packets of different input VCs, or for     Order is free.
 different outputs
-Ordered packets of one source, one         Arrive in order, because they take
-destination and one class                  one path and one VC.
+Ordered packets of one source, one         Arrive in order. Between swaps
+destination and one class                  they take one path and one VC,
+                                           and across a swap the new path
+                                           waits for the old (section 5.4).
 Two inputs for one output VC               The one whose request has waited
                                            longer goes first. Equal waits go
                                            round-robin.
