@@ -113,6 +113,8 @@ module mr_adapt
   logic                                   cost_nonminimal_q;
   logic  [GROUP_BITS-1:0]                 cost_inter_group_q;
   logic                                   cost_revised_q;
+  logic                                   cost_ordered_q;
+  logic                                   cost_bank_q;
   logic                                   cost_eject_q;
   logic                                   cost_dest_q;
   logic                                   cost_inter_q;
@@ -142,6 +144,8 @@ module mr_adapt
     cost_nonminimal_q <= cand.nonminimal;
     cost_inter_group_q <= cand.inter_group;
     cost_revised_q <= cand.revised;
+    cost_ordered_q <= cand.ordered;
+    cost_bank_q <= cand.bank;
     cost_eject_q <= cand.eject;
     cost_dest_q <= cand.dest;
     cost_inter_q <= cand.inter;
@@ -220,6 +224,8 @@ module mr_adapt
   logic                  sel_nonminimal_q;
   logic [GROUP_BITS-1:0] sel_inter_group_q;
   logic                  sel_revised_q;
+  logic                  sel_ordered_q;
+  logic                  sel_bank_q;
   logic                  sel_eject_q;
   logic                  sel_dest_q;
   logic                  sel_inter_q;
@@ -245,6 +251,8 @@ module mr_adapt
     sel_nonminimal_q  <= cost_nonminimal_q || go_valiant;
     sel_inter_group_q <= go_valiant ? valiant_best_group : cost_inter_group_q;
     sel_revised_q     <= cost_revised_q || (go_valiant && cost_first_hop_q);
+    sel_ordered_q     <= cost_ordered_q;
+    sel_bank_q        <= cost_bank_q;
     sel_eject_q       <= cost_eject_q;
     sel_dest_q        <= cost_dest_q;
     sel_inter_q       <= cost_inter_q;
@@ -263,6 +271,8 @@ module mr_adapt
   assign sel.nonminimal      = sel_nonminimal_q;
   assign sel.inter_group     = sel_inter_group_q;
   assign sel.revised         = sel_revised_q;
+  assign sel.ordered         = sel_ordered_q;
+  assign sel.bank            = sel_bank_q;
   assign sel.eject           = sel_eject_q;
   assign sel.dest            = sel_dest_q;
   assign sel.inter           = sel_inter_q;

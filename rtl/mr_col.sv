@@ -32,24 +32,25 @@ module mr_col
   mr_col_alloc #(
       .BLACKOUT(BLACKOUT)
   ) u_alloc (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .lane        (col.lane),
-      .cnt_res     (credit.cnt_res),
-      .cnt_shared  (credit.cnt_shared),
-      .port_up     (credit.port_up),
-      .gnt_cap     (cfg.gnt_cap),
-      .gnt_valid   (col.gnt_valid),
-      .gnt         (col.gnt),
-      .charge_valid(credit.charge_valid),
-      .charge_vc   (credit.charge_vc),
-      .charge_pool (credit.charge_pool),
-      .charge_flits(credit.charge_flits),
-      .epoch       (credit.epoch),
-      .sent_valid  (sent_valid),
-      .done_valid  (done_valid),
-      .done_epoch  (done_epoch),
-      .done_refund (done_refund)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lane         (col.lane),
+      .cnt_res      (credit.cnt_res),
+      .cnt_shared   (credit.cnt_shared),
+      .port_up      (credit.port_up),
+      .gnt_cap      (cfg.gnt_cap),
+      .gnt_valid    (col.gnt_valid),
+      .gnt          (col.gnt),
+      .charge_valid (credit.charge_valid),
+      .charge_vc    (credit.charge_vc),
+      .charge_pool  (credit.charge_pool),
+      .charge_flits (credit.charge_flits),
+      .epoch        (credit.epoch),
+      .order_granted(credit.order_granted),
+      .sent_valid   (sent_valid),
+      .done_valid   (done_valid),
+      .done_epoch   (done_epoch),
+      .done_refund  (done_refund)
   );
 
   assign cfg.col_ev = '0;

@@ -30,6 +30,9 @@ module mr_col_alloc
     output logic [FLITS_BITS-1:0] charge_flits,
     output logic                  epoch,
 
+    // ordered packets of each bank in the grant on gnt
+    output logic [NUM_BANKS-1:0][1:0] order_granted,
+
     // hand-offs to mr_tx, one cycle after the transfer
     input logic                  sent_valid,
     input logic                  done_valid,
@@ -167,21 +170,23 @@ module mr_col_alloc
   end
 
   // Stage 1 registers
-  logic                  s1_valid_q           [NUM_VCS];
-  logic [ TILE_BITS-1:0] s1_row_q             [NUM_VCS];
-  logic [ TILE_BITS-1:0] s1_local_q           [NUM_VCS];
-  logic [  AGE_BITS-1:0] s1_age_q             [NUM_VCS];
-  logic [FLITS_BITS-1:0] s1_one_q             [NUM_VCS];
-  logic [FLITS_BITS-1:0] s1_two_q             [NUM_VCS];
-  logic                  s1_two_ok_q          [NUM_VCS];
-  logic [   NUM_VCS-1:0] s1_res_one_q;
-  logic [   NUM_VCS-1:0] s1_res_two_q;
-  logic [   NUM_VCS-1:0] s1_shared_one_q;
-  logic [   NUM_VCS-1:0] s1_shared_two_q;
-  logic [SPARE_BITS-1:0] s1_res_one_spare_q   [NUM_VCS];
-  logic [SPARE_BITS-1:0] s1_res_two_spare_q   [NUM_VCS];
-  logic [SPARE_BITS-1:0] s1_shared_one_spare_q[NUM_VCS];
-  logic [SPARE_BITS-1:0] s1_shared_two_spare_q[NUM_VCS];
+  logic                       s1_valid_q           [NUM_VCS];
+  logic      [ TILE_BITS-1:0] s1_row_q             [NUM_VCS];
+  logic      [ TILE_BITS-1:0] s1_local_q           [NUM_VCS];
+  logic      [  AGE_BITS-1:0] s1_age_q             [NUM_VCS];
+  logic      [FLITS_BITS-1:0] s1_one_q             [NUM_VCS];
+  logic      [FLITS_BITS-1:0] s1_two_q             [NUM_VCS];
+  logic                       s1_two_ok_q          [NUM_VCS];
+  mr_order_t                  s1_order0_q          [NUM_VCS];
+  mr_order_t                  s1_order1_q          [NUM_VCS];
+  logic      [   NUM_VCS-1:0] s1_res_one_q;
+  logic      [   NUM_VCS-1:0] s1_res_two_q;
+  logic      [   NUM_VCS-1:0] s1_shared_one_q;
+  logic      [   NUM_VCS-1:0] s1_shared_two_q;
+  logic      [SPARE_BITS-1:0] s1_res_one_spare_q   [NUM_VCS];
+  logic      [SPARE_BITS-1:0] s1_res_two_spare_q   [NUM_VCS];
+  logic      [SPARE_BITS-1:0] s1_shared_one_spare_q[NUM_VCS];
+  logic      [SPARE_BITS-1:0] s1_shared_two_spare_q[NUM_VCS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -197,6 +202,8 @@ module mr_col_alloc
         s1_one_q[v]              <= '0;
         s1_two_q[v]              <= '0;
         s1_two_ok_q[v]           <= 1'b0;
+        s1_order0_q[v]           <= '0;
+        s1_order1_q[v]           <= '0;
         s1_res_one_spare_q[v]    <= '0;
         s1_res_two_spare_q[v]    <= '0;
         s1_shared_one_spare_q[v] <= '0;
@@ -215,6 +222,8 @@ module mr_col_alloc
         s1_one_q[v] <= pick_one[v];
         s1_two_q[v] <= pick_two[v];
         s1_two_ok_q[v] <= pick_lane[v].two_avail & ~pick_lane[v].contended & pick_alone[v];
+        s1_order0_q[v] <= pick_lane[v].order0;
+        s1_order1_q[v] <= pick_lane[v].order1;
         s1_res_one_spare_q[v] <= res_one_spare[v];
         s1_res_two_spare_q[v] <= res_two_spare[v];
         s1_shared_one_spare_q[v] <= shared_one_spare[v];
@@ -303,37 +312,44 @@ module mr_col_alloc
   );
 
   // Decision
-  logic                  grant_any;
-  logic [   VC_BITS-1:0] grant_vc;
-  logic [ TILE_BITS-1:0] grant_row;
-  logic [ TILE_BITS-1:0] grant_local;
-  logic                  grant_two;
-  logic [FLITS_BITS-1:0] grant_flits;
-  logic                  drop_any;
-  logic [   VC_BITS-1:0] drop_vc;
-  logic [ TILE_BITS-1:0] drop_row;
-  logic [ TILE_BITS-1:0] drop_local;
+  logic                       grant_any;
+  logic      [   VC_BITS-1:0] grant_vc;
+  logic      [ TILE_BITS-1:0] grant_row;
+  logic      [ TILE_BITS-1:0] grant_local;
+  logic                       grant_two;
+  logic      [FLITS_BITS-1:0] grant_flits;
+  mr_order_t                  grant_order0;
+  mr_order_t                  grant_order1;
+  logic                       drop_any;
+  logic      [   VC_BITS-1:0] drop_vc;
+  logic      [ TILE_BITS-1:0] drop_row;
+  logic      [ TILE_BITS-1:0] drop_local;
 
   always_comb begin
-    grant_any   = (grant_req != '0);
-    grant_vc    = '0;
-    grant_row   = '0;
-    grant_local = '0;
-    grant_two   = 1'b0;
-    grant_flits = '0;
-    drop_any    = (drop_req != '0);
-    drop_vc     = '0;
-    drop_row    = '0;
-    drop_local  = '0;
+    grant_any    = (grant_req != '0);
+    grant_vc     = '0;
+    grant_row    = '0;
+    grant_local  = '0;
+    grant_two    = 1'b0;
+    grant_flits  = '0;
+    grant_order0 = '0;
+    grant_order1 = '0;
+    drop_any     = (drop_req != '0);
+    drop_vc      = '0;
+    drop_row     = '0;
+    drop_local   = '0;
     for (int v = 0; v < NUM_VCS; v++) begin
-      grant_vc    = grant_vc | (VC_BITS'(v) & {VC_BITS{grant_win[v]}});
-      grant_row   = grant_row | (s1_row_q[v] & {TILE_BITS{grant_win[v]}});
+      grant_vc = grant_vc | (VC_BITS'(v) & {VC_BITS{grant_win[v]}});
+      grant_row = grant_row | (s1_row_q[v] & {TILE_BITS{grant_win[v]}});
       grant_local = grant_local | (s1_local_q[v] & {TILE_BITS{grant_win[v]}});
-      grant_two   = grant_two | (grant_win[v] & fit_two[v]);
+      grant_two = grant_two | (grant_win[v] & fit_two[v]);
       grant_flits = grant_flits | (pick_flits[v] & {FLITS_BITS{grant_win[v]}});
-      drop_vc     = drop_vc | (VC_BITS'(v) & {VC_BITS{drop_win[v]}});
-      drop_row    = drop_row | (s1_row_q[v] & {TILE_BITS{drop_win[v]}});
-      drop_local  = drop_local | (s1_local_q[v] & {TILE_BITS{drop_win[v]}});
+      grant_order0 = grant_order0 | (s1_order0_q[v] & {$bits(mr_order_t) {grant_win[v]}});
+      grant_order1 = grant_order1 |
+          (s1_order1_q[v] & {$bits(mr_order_t) {grant_win[v] & fit_two[v]}});
+      drop_vc = drop_vc | (VC_BITS'(v) & {VC_BITS{drop_win[v]}});
+      drop_row = drop_row | (s1_row_q[v] & {TILE_BITS{drop_win[v]}});
+      drop_local = drop_local | (s1_local_q[v] & {TILE_BITS{drop_win[v]}});
     end
   end
 
@@ -382,6 +398,31 @@ module mr_col_alloc
       charge_flits_q <= charge_flits;
     end
   end
+
+  // Ordered packets of each bank that a credit grant covers. Drop grants
+  // never reach the output, so they are not counted.
+  logic [NUM_BANKS-1:0][1:0] order_d;
+  logic [NUM_BANKS-1:0][1:0] order_q;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      order_d[b] = '0;
+      if (charge_valid) begin
+        order_d[b] = 2'(grant_order0.ordered && (grant_order0.bank == 1'(b)))
+            + 2'(grant_order1.ordered && (grant_order1.bank == 1'(b)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_q <= '0;
+    end else begin
+      order_q <= order_d;
+    end
+  end
+
+  assign order_granted = order_q;
 
   // --------------------------------------------------------------------------
   // Grant register and pointers

@@ -117,4 +117,57 @@ module mr_cong
     assign cong[p].field   = row_field_q[p/TILE_DIM];
   end
 
+  // --------------------------------------------------------------------------
+  // Ordered packets in flight
+  // --------------------------------------------------------------------------
+  // The busy flags of every output take the same two stages as the metrics,
+  // ORed down each column and then across the columns, so every input sees
+  // them with the same fixed delay.
+  typedef logic [NUM_BANKS-1:0] busy_t;
+
+  busy_t out_busy  [NUM_PORTS];
+  busy_t col_busy  [ TILE_DIM];
+  busy_t col_busy_q[ TILE_DIM];
+  busy_t all_busy;
+  busy_t row_busy_q[ TILE_DIM];
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_busy
+    assign out_busy[o] = cong[o].order_busy;
+  end
+
+  always_comb begin
+    for (int c = 0; c < TILE_DIM; c++) begin
+      col_busy[c] = '0;
+      for (int r = 0; r < TILE_DIM; r++) begin
+        col_busy[c] = col_busy[c] | out_busy[r*TILE_DIM+c];
+      end
+    end
+    all_busy = '0;
+    for (int c = 0; c < TILE_DIM; c++) begin
+      all_busy = all_busy | col_busy_q[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < TILE_DIM; c++) begin
+        col_busy_q[c] <= '0;
+      end
+      for (int r = 0; r < TILE_DIM; r++) begin
+        row_busy_q[r] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < TILE_DIM; c++) begin
+        col_busy_q[c] <= col_busy[c];
+      end
+      for (int r = 0; r < TILE_DIM; r++) begin
+        row_busy_q[r] <= all_busy;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_busy
+    assign cong[p].order_busy_any = row_busy_q[p/TILE_DIM];
+  end
+
 endmodule

@@ -150,6 +150,7 @@ module mr_csr
   mr_ev_t [NUM_PORTS-1:0][NUM_SOURCES-1:0] ev_q;
   logic   [NUM_PORTS-1:0]                  port_up;
   logic   [NUM_PORTS-1:0]                  active_bank;
+  logic   [NUM_PORTS-1:0]                  order_drained;
   logic   [NUM_PORTS-1:0]                  flit_in;
   logic   [NUM_PORTS-1:0]                  pkt_in;
   logic   [NUM_PORTS-1:0]                  flit_out;
@@ -174,6 +175,7 @@ module mr_csr
     assign ev_in[p][SRC_TX]   = cfg[p].tx_ev;
     assign port_up[p]         = cfg[p].port_up;
     assign active_bank[p]     = cfg[p].active_bank;
+    assign order_drained[p]   = cfg[p].order_drained;
     assign flit_in[p]         = cfg[p].rx_flit_in;
     assign pkt_in[p]          = cfg[p].rx_pkt_in;
     assign flit_out[p]        = cfg[p].tx_flit_out;
@@ -218,14 +220,18 @@ module mr_csr
   // late flag can refuse a table write but never let one through.
   logic [1:0] any_on_q;
   logic [1:0] all_on_q;
+  logic       drained_q;
+  logic       bank_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      any_on_q <= 2'b11;
-      all_on_q <= 2'b00;
+      any_on_q  <= 2'b11;
+      all_on_q  <= 2'b01;
+      drained_q <= 1'b1;
     end else begin
-      any_on_q <= {|active_bank, ~&active_bank};
-      all_on_q <= {&active_bank, ~|active_bank};
+      any_on_q  <= {|active_bank, ~&active_bank};
+      all_on_q  <= {&active_bank, ~|active_bank};
+      drained_q <= &order_drained;
     end
   end
 
@@ -362,6 +368,11 @@ module mr_csr
 
   assign tbl_bank_ok = (tbl_bank_q != bank_sel_q) && !any_on_q[tbl_bank_q];
 
+  // A swap is done once every input routes with the selected bank and has
+  // seen the ordered packets it routed with the other bank leave. A new swap
+  // is refused until then.
+  assign bank_done   = all_on_q[bank_sel_q] && drained_q;
+
   // --------------------------------------------------------------------------
   // Write decode
   // --------------------------------------------------------------------------
@@ -402,7 +413,10 @@ module mr_csr
         REG_GROUP_COUNT:  we_group_count = 1'b1;
         REG_GNT_CAP:      we_gnt_cap = 1'b1;
         REG_RX_TIMEOUT:   we_rx_timeout = 1'b1;
-        REG_BANK_CTRL:    we_bank_ctrl = 1'b1;
+        REG_BANK_CTRL: begin
+          we_bank_ctrl = bank_done;
+          wr_err       = !bank_done;
+        end
         REG_TBL_ADDR:     we_tbl_addr = 1'b1;
         REG_TBL_DATA: begin
           we_tbl_data = tbl_index_ok && tbl_bank_ok;
@@ -597,7 +611,7 @@ module mr_csr
       REG_GROUP_COUNT:   global_word = {22'b0, group_count_q};
       REG_GNT_CAP:       global_word = {22'b0, gnt_cap_q};
       REG_RX_TIMEOUT:    global_word = {16'b0, rx_timeout_q};
-      REG_BANK_CTRL:     global_word = {23'b0, all_on_q[bank_sel_q], 7'b0, bank_sel_q};
+      REG_BANK_CTRL:     global_word = {23'b0, bank_done, 7'b0, bank_sel_q};
       REG_TBL_ADDR:      global_word = {11'b0, tbl_bank_q, 2'b0, tbl_sel_q, 7'b0, tbl_index_q};
       REG_IRQ_STATUS:    global_word = {30'b0, overflow_q, log_count != '0};
       REG_IRQ_ENABLE:    global_word = {30'b0, irq_enable_q};

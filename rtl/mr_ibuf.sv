@@ -10,6 +10,7 @@ module mr_ibuf
           mr_wr_if.ibuf    wr,
           mr_rtres_if.ibuf rtres,
           mr_row_if.ibuf   row,
+          mr_cong_if.ibuf  cong,
           mr_cfg_if.ibuf   cfg
 );
 
@@ -19,69 +20,72 @@ module mr_ibuf
   // --------------------------------------------------------------------------
   // Nets between the parts
   // --------------------------------------------------------------------------
-  logic                           open_valid;
-  logic         [  SLOT_BITS-1:0] open_slot;
-  logic         [    VC_BITS-1:0] open_vc;
-  logic         [   LEN_BITS-1:0] open_length;
+  logic                                            open_valid;
+  logic         [  SLOT_BITS-1:0]                  open_slot;
+  logic         [    VC_BITS-1:0]                  open_vc;
+  logic         [   LEN_BITS-1:0]                  open_length;
 
-  logic                           look_valid;
-  logic                           look_new;
-  logic         [  SLOT_BITS-1:0] look_slot;
-  logic         [    VC_BITS-1:0] look_vc;
-  logic                           link_valid;
-  logic         [  SLOT_BITS-1:0] link_next;
-  logic                           link_cut;
-  logic                           side_tail;
-  logic                           side_err;
-  logic                           side_pool;
-  logic                           release_valid;
-  logic         [  SLOT_BITS-1:0] release_slot;
-  logic         [    VC_BITS-1:0] release_vc;
-  logic                           release_pool;
-  logic                           rd_en;
-  logic         [ FLIT_WIDTH-1:0] rd_data;
+  logic                                            look_valid;
+  logic                                            look_new;
+  logic         [  SLOT_BITS-1:0]                  look_slot;
+  logic         [    VC_BITS-1:0]                  look_vc;
+  logic                                            link_valid;
+  logic         [  SLOT_BITS-1:0]                  link_next;
+  logic                                            link_cut;
+  logic                                            side_tail;
+  logic                                            side_err;
+  logic                                            side_pool;
+  logic                                            release_valid;
+  logic         [  SLOT_BITS-1:0]                  release_slot;
+  logic         [    VC_BITS-1:0]                  release_vc;
+  logic                                            release_pool;
+  logic                                            rd_en;
+  logic         [ FLIT_WIDTH-1:0]                  rd_data;
 
-  logic         [NUM_ENTRIES-1:0] entry_valid;
-  logic                           enter_valid;
-  logic         [   TAG_BITS-1:0] enter_entry;
-  logic         [  SLOT_BITS-1:0] enter_slot;
-  logic         [   LEN_BITS-1:0] enter_length;
-  logic                           enter_routed;
-  mr_route_t                      enter_route;
-  logic                           result_valid;
-  logic         [  SLOT_BITS-1:0] result_slot;
-  mr_route_t                      result_route;
+  logic         [NUM_ENTRIES-1:0]                  entry_valid;
+  logic                                            enter_valid;
+  logic         [   TAG_BITS-1:0]                  enter_entry;
+  logic         [  SLOT_BITS-1:0]                  enter_slot;
+  logic         [   LEN_BITS-1:0]                  enter_length;
+  logic                                            enter_routed;
+  mr_route_t                                       enter_route;
+  logic                                            result_valid;
+  logic         [  SLOT_BITS-1:0]                  result_slot;
+  mr_route_t                                       result_route;
 
-  logic                           queue_space;
-  logic                           engine_idle;
-  logic                           queue_empty;
-  logic                           sel_push;
-  logic         [  SLOT_BITS-1:0] sel_slot;
-  logic         [   LEN_BITS-1:0] sel_length;
-  mr_route_t                      sel_route;
-  logic                           sel_pool;
-  logic                           sel_epoch;
-  logic         [   AGE_BITS-1:0] sel_age;
-  logic                           sel_down;
-  logic                           fast_valid;
-  logic         [  SLOT_BITS-1:0] fast_slot;
-  logic         [   LEN_BITS-1:0] fast_length;
-  mr_route_t                      fast_route;
-  logic                           fast_pool;
-  logic                           fast_epoch;
-  logic         [   AGE_BITS-1:0] fast_age;
-  logic                           refund_valid;
-  logic         [   BUF_BITS-1:0] refund_buf;
-  logic         [ FLITS_BITS-1:0] refund_flits;
+  logic                                            queue_space;
+  logic                                            engine_idle;
+  logic                                            queue_empty;
+  logic                                            sel_push;
+  logic         [  SLOT_BITS-1:0]                  sel_slot;
+  logic         [   LEN_BITS-1:0]                  sel_length;
+  mr_route_t                                       sel_route;
+  logic                                            sel_pool;
+  logic                                            sel_epoch;
+  logic         [   AGE_BITS-1:0]                  sel_age;
+  logic                                            sel_down;
+  logic                                            fast_valid;
+  logic         [  SLOT_BITS-1:0]                  fast_slot;
+  logic         [   LEN_BITS-1:0]                  fast_length;
+  mr_route_t                                       fast_route;
+  logic                                            fast_pool;
+  logic                                            fast_epoch;
+  logic         [   AGE_BITS-1:0]                  fast_age;
+  logic                                            refund_valid;
+  logic         [   BUF_BITS-1:0]                  refund_buf;
+  logic         [ FLITS_BITS-1:0]                  refund_flits;
 
-  logic                           req_valid;
-  mr_req_t                        req;
-  logic                           flit_valid;
-  mr_fab_flit_t                   flit;
-  logic         [  TILE_BITS-1:0] flit_col;
-  mr_ev_t                         ibuf_ev;
-  logic                           move_nonmin;
-  logic                           move_revised;
+  logic                                            req_valid;
+  mr_req_t                                         req;
+  logic                                            flit_valid;
+  mr_fab_flit_t                                    flit;
+  logic         [  TILE_BITS-1:0]                  flit_col;
+  mr_ev_t                                          ibuf_ev;
+  logic                                            move_nonmin;
+  logic                                            move_revised;
+  logic         [  NUM_BANKS-1:0]                  order_hold;
+  logic         [  NUM_BANKS-1:0][NUM_ENTRIES-1:0] order_granted;
+  logic                                            order_drained;
 
   // --------------------------------------------------------------------------
   // Store
@@ -179,7 +183,9 @@ module mr_ibuf
       .refund_flits   (refund_flits),
       .reroute_timeout(cfg.reroute_timeout),
       .move_nonmin    (move_nonmin),
-      .move_revised   (move_revised)
+      .move_revised   (move_revised),
+      .order_hold     (order_hold),
+      .order_granted  (order_granted)
   );
 
   // --------------------------------------------------------------------------
@@ -232,15 +238,31 @@ module mr_ibuf
   );
 
   // --------------------------------------------------------------------------
+  // Ordered packets across a bank swap
+  // --------------------------------------------------------------------------
+  mr_ibuf_order u_order (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .result_ordered(rtres.valid && rtres.route.ordered && (rtres.route.drop == DROP_NONE)),
+      .result_bank   (rtres.route.bank),
+      .granted       (order_granted),
+      .active_bank   (cfg.active_bank),
+      .busy_any      (cong.order_busy_any),
+      .hold          (order_hold),
+      .drained       (order_drained)
+  );
+
+  // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign row.req_valid    = req_valid;
-  assign row.req          = req;
-  assign row.flit_valid   = flit_valid;
-  assign row.flit         = flit;
-  assign row.flit_col     = flit_col;
-  assign cfg.ibuf_ev      = ibuf_ev;
-  assign cfg.move_nonmin  = move_nonmin;
-  assign cfg.move_revised = move_revised;
+  assign row.req_valid     = req_valid;
+  assign row.req           = req;
+  assign row.flit_valid    = flit_valid;
+  assign row.flit          = flit;
+  assign row.flit_col      = flit_col;
+  assign cfg.ibuf_ev       = ibuf_ev;
+  assign cfg.move_nonmin   = move_nonmin;
+  assign cfg.move_revised  = move_revised;
+  assign cfg.order_drained = order_drained;
 
 endmodule

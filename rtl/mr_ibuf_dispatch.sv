@@ -278,6 +278,7 @@ module mr_ibuf_dispatch
     flit_d.lout          = port_row(cur_q.route.out_port);
     flit_d.length        = cur_q.length;
     flit_d.epoch         = cur_q.epoch;
+    flit_d.bank          = cur_q.route.bank;
     flit_d.age           = cur_q.age;
     if (r1_valid_q) begin
       flit_d.data = rd_data;

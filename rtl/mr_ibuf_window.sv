@@ -68,7 +68,11 @@ module mr_ibuf_window
     // denial
     input  logic [TIMEOUT_BITS-1:0] reroute_timeout,
     output logic                    move_nonmin,
-    output logic                    move_revised
+    output logic                    move_revised,
+
+    // ordered packets across a bank swap
+    input  logic [NUM_BANKS-1:0]                  order_hold,
+    output logic [NUM_BANKS-1:0][NUM_ENTRIES-1:0] order_granted
 );
 
   typedef logic [NUM_ENTRIES-1:0] entry_vec_t;
@@ -215,7 +219,8 @@ module mr_ibuf_window
       slot_ok[e] = (target_count_q[e] + REQ_COUNT_BITS'(last_same[e]))
                    < REQ_COUNT_BITS'(REQ_SLOT_DEPTH);
       req_ok[e] = unrequested[e] && slot_ok[e]
-                  && ((unrequested & vc_mask[e] & older_q[e] & same_target_q[e]) == '0);
+                  && ((unrequested & vc_mask[e] & older_q[e] & same_target_q[e]) == '0)
+                  && !(route_q[e].ordered && order_hold[route_q[e].bank]);
     end
 
     req_d = '0;
@@ -227,6 +232,7 @@ module mr_ibuf_window
         req_d.length   = req_d.length | length_q[e];
         req_d.tag      = req_d.tag | TAG_BITS'(e);
         req_d.has_alt  = req_d.has_alt | route_q[e].has_alt;
+        req_d.order    = req_d.order | {route_q[e].ordered, route_q[e].bank};
       end
     end
     req_d.cancel = cancel_any;
@@ -636,5 +642,14 @@ module mr_ibuf_window
       sel_route.out_port, sel_route.out_vc
   );
   assign take_length = fast_valid ? fast_length : sel_length;
+
+  // ordered packets granted, by bank
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        order_granted[b][e] = grant_hit[e] && route_q[e].ordered && (route_q[e].bank == 1'(b));
+      end
+    end
+  end
 
 endmodule

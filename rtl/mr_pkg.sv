@@ -83,6 +83,28 @@ package mr_pkg;
   // cycle L + LANE_GNT_CYCLES at the latest.
   localparam int LANE_GNT_CYCLES = 2;
 
+  // --------------------------------------------------------------------------
+  // Ordered packets across a bank swap
+  // --------------------------------------------------------------------------
+  localparam int NUM_BANKS = 2;
+
+  // Ordered packets of one bank granted and not yet sent at one output, at
+  // most GNT_CAP of them, and those of one input routed and not yet granted,
+  // at most one per buffer slot.
+  localparam int ORDER_COUNT_BITS = SLOT_BITS + 1;
+
+  // An output counts a grant no later than the cycle in which the input
+  // sees it, and its busy flags reach the input two cycles later. The input
+  // takes two cycles to register and count a grant and waits this many more
+  // before it trusts a clear flag, a margin of three cycles.
+  localparam int ORDER_SETTLE_CYCLES = 3;
+
+  // Ordered bit and routing bank of a request
+  typedef struct packed {
+    logic ordered;
+    logic bank;
+  } mr_order_t;
+
   // Each metric term is shifted right by its weight before the sum.
   typedef struct packed {
     logic [SHIFT_BITS-1:0] remote;
@@ -168,6 +190,8 @@ package mr_pkg;
     logic [VC_BITS-1:0]    alt_vc;
     logic [GROUP_BITS-1:0] alt_inter_group;
     logic                  alt_revised;
+    logic                  ordered;
+    logic                  bank;
     logic [VC_BITS-1:0]    in_vc;
   } mr_route_t;
 
@@ -180,6 +204,7 @@ package mr_pkg;
     logic [LEN_BITS-1:0]  length;
     logic [TAG_BITS-1:0]  tag;
     logic                 has_alt;
+    mr_order_t            order;
     logic                 cancel;
   } mr_req_t;
 
@@ -208,6 +233,8 @@ package mr_pkg;
     logic [LEN_BITS-1:0]  length1;
     logic                 contended;
     logic                 has_alt;
+    mr_order_t            order0;
+    mr_order_t            order1;
   } mr_lane_t;
 
   // --------------------------------------------------------------------------
@@ -236,6 +263,7 @@ package mr_pkg;
     logic [TILE_BITS-1:0]  lout;
     logic [LEN_BITS-1:0]   length;
     logic                  epoch;
+    logic                  bank;
     logic [AGE_BITS-1:0]   age;
   } mr_fab_flit_t;
 

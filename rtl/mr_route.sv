@@ -13,7 +13,6 @@ module mr_route
           mr_cfg_if.route                        cfg
 );
 
-  localparam int NUM_BANKS = 2;
   localparam int GROUP_ADDR_BITS = GROUP_BITS + 1;
   localparam int PORT_ENTRY_BITS = $bits(mr_port_entry_t);
   localparam int SLOTS = VALIANT_CANDIDATES;
@@ -341,6 +340,8 @@ module mr_route
   logic                                            cand_inter_q;
   logic                                            cand_adaptive_q;
   logic                                            cand_first_hop_q;
+  logic                                            cand_ordered_q;
+  logic                                            cand_bank_q;
   mr_port_entry_t                                  cand_switch_q;
   mr_port_entry_t                                  cand_endpoint_q;
   logic           [     SLOTS-1:0]                 cand_valiant_valid_q;
@@ -367,6 +368,8 @@ module mr_route
     cand_inter_q       <= !in_group && at_inter;
     cand_adaptive_q    <= adaptive;
     cand_first_hop_q   <= first_hop;
+    cand_ordered_q     <= head.ordered;
+    cand_bank_q        <= active_bank_q;
     cand_switch_q      <= switch_table[active_bank_q][head.dst_switch];
     cand_endpoint_q    <= endpoint_table[active_bank_q][head.dst_endpoint];
     for (int k = 0; k < SLOTS; k++) begin
@@ -388,6 +391,8 @@ module mr_route
   assign cand.inter          = cand_inter_q;
   assign cand.adaptive       = cand_adaptive_q;
   assign cand.first_hop      = cand_first_hop_q;
+  assign cand.ordered        = cand_ordered_q;
+  assign cand.bank           = cand_bank_q;
   assign cand.group_entry    = mr_group_entry_t'(group_rd_data);
   assign cand.switch_entry   = cand_switch_q;
   assign cand.endpoint_entry = cand_endpoint_q;

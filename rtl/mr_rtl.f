@@ -18,6 +18,7 @@ rtl/mr_ibuf_route.sv
 rtl/mr_ibuf_room.sv
 rtl/mr_ibuf_window.sv
 rtl/mr_ibuf_dispatch.sv
+rtl/mr_ibuf_order.sv
 rtl/mr_ibuf.sv
 rtl/mr_age_arb.sv
 rtl/mr_tile_slot.sv

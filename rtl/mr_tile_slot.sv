@@ -9,33 +9,35 @@ module mr_tile_slot
     localparam int HOLD_CYCLES = LANE_GNT_CYCLES + 1,
     localparam int HOLD_BITS   = $clog2(HOLD_CYCLES + 1)
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       push,
-    input  logic    [      LEN_BITS-1:0]               push_length,
-    input  logic    [      TAG_BITS-1:0]               push_tag,
-    input  logic                                       push_has_alt,
-    input  logic                                       mark,
-    input  logic                                       forward,
-    input  logic                                       direct,
-    input  logic                                       cgnt_two,
-    input  logic                                       cgnt_pool,
-    input  logic                                       cgnt_epoch,
-    input  logic                                       cgnt_drop,
-    input  logic                                       cgnt_deny,
-    input  logic                                       cancel,
-    input  logic    [      TAG_BITS-1:0]               cancel_tag,
-    output logic    [REQ_COUNT_BITS-1:0]               count,
-    output logic    [REQ_COUNT_BITS-1:0]               granted,
-    output logic    [         DEPTH-1:0][LEN_BITS-1:0] length,
-    output logic    [         DEPTH-1:0][TAG_BITS-1:0] tag,
-    output logic    [         DEPTH-1:0]               has_alt,
-    output logic    [      AGE_BITS-1:0]               age,
-    output logic                                       masked,
-    output logic                                       deny_go,
-    output logic    [         DEPTH-1:0]               cancelled,
-    output logic                                       settled,
-    output mr_gnt_t                                    head_gnt
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         push,
+    input  logic      [      LEN_BITS-1:0]               push_length,
+    input  logic      [      TAG_BITS-1:0]               push_tag,
+    input  logic                                         push_has_alt,
+    input  mr_order_t                                    push_order,
+    input  logic                                         mark,
+    input  logic                                         forward,
+    input  logic                                         direct,
+    input  logic                                         cgnt_two,
+    input  logic                                         cgnt_pool,
+    input  logic                                         cgnt_epoch,
+    input  logic                                         cgnt_drop,
+    input  logic                                         cgnt_deny,
+    input  logic                                         cancel,
+    input  logic      [      TAG_BITS-1:0]               cancel_tag,
+    output logic      [REQ_COUNT_BITS-1:0]               count,
+    output logic      [REQ_COUNT_BITS-1:0]               granted,
+    output logic      [         DEPTH-1:0][LEN_BITS-1:0] length,
+    output logic      [         DEPTH-1:0][TAG_BITS-1:0] tag,
+    output logic      [         DEPTH-1:0]               has_alt,
+    output mr_order_t [         DEPTH-1:0]               order,
+    output logic      [      AGE_BITS-1:0]               age,
+    output logic                                         masked,
+    output logic                                         deny_go,
+    output logic      [         DEPTH-1:0]               cancelled,
+    output logic                                         settled,
+    output mr_gnt_t                                      head_gnt
 );
 
   // --------------------------------------------------------------------------
@@ -60,6 +62,7 @@ module mr_tile_slot
   logic       [    DEPTH-1:0][LEN_BITS-1:0] length_q;
   logic       [    DEPTH-1:0][TAG_BITS-1:0] tag_q;
   logic       [    DEPTH-1:0]               has_alt_q;
+  mr_order_t  [    DEPTH-1:0]               order_q;
   grant_rec_t [    DEPTH-1:0]               rec_q;
   logic       [    DEPTH-1:0]               cancel_q;
   logic       [HOLD_BITS-1:0]               hold_q;
@@ -70,6 +73,7 @@ module mr_tile_slot
   logic       [    DEPTH-1:0][LEN_BITS-1:0] length_d;
   logic       [    DEPTH-1:0][TAG_BITS-1:0] tag_d;
   logic       [    DEPTH-1:0]               has_alt_d;
+  mr_order_t  [    DEPTH-1:0]               order_d;
   grant_rec_t [    DEPTH-1:0]               rec_d;
   logic       [    DEPTH-1:0]               cancel_d;
   logic       [HOLD_BITS-1:0]               hold_d;
@@ -78,6 +82,7 @@ module mr_tile_slot
   logic       [    DEPTH-1:0][LEN_BITS-1:0] length_kept;
   logic       [    DEPTH-1:0][TAG_BITS-1:0] tag_kept;
   logic       [    DEPTH-1:0]               has_alt_kept;
+  mr_order_t  [    DEPTH-1:0]               order_kept;
   grant_rec_t [    DEPTH-1:0]               rec_kept;
   logic       [    DEPTH-1:0]               cancel_kept;
   count_t                                   count_kept;
@@ -132,6 +137,7 @@ module mr_tile_slot
     length_kept  = length_q;
     tag_kept     = tag_q;
     has_alt_kept = has_alt_q;
+    order_kept   = order_q;
     rec_kept     = rec_q;
     cancel_kept  = cancel_q;
     for (int k = 0; k < DEPTH; k++) begin
@@ -139,6 +145,7 @@ module mr_tile_slot
         length_kept[k]  = length_q[k+int'(pop_count)];
         tag_kept[k]     = tag_q[k+int'(pop_count)];
         has_alt_kept[k] = has_alt_q[k+int'(pop_count)];
+        order_kept[k]   = order_q[k+int'(pop_count)];
         rec_kept[k]     = rec_q[k+int'(pop_count)];
         cancel_kept[k]  = cancel_q[k+int'(pop_count)];
       end else begin
@@ -172,6 +179,7 @@ module mr_tile_slot
     length_d   = length_kept;
     tag_d      = tag_kept;
     has_alt_d  = has_alt_kept;
+    order_d    = order_kept;
     rec_d      = rec_kept;
     cancel_d   = cancel_kept;
     granted_d  = granted_kept;
@@ -189,12 +197,14 @@ module mr_tile_slot
           length_d[k]  = length_kept[deny_index];
           tag_d[k]     = tag_kept[deny_index];
           has_alt_d[k] = has_alt_kept[deny_index];
+          order_d[k]   = order_kept[deny_index];
           cancel_d[k]  = 1'b0;
           rec_d[k]     = DENY_REC;
         end else if ((index_t'(k) > first_index) && (index_t'(k) <= deny_index)) begin
           length_d[k]  = length_kept[index_t'(k-1)];
           tag_d[k]     = tag_kept[index_t'(k-1)];
           has_alt_d[k] = has_alt_kept[index_t'(k-1)];
+          order_d[k]   = order_kept[index_t'(k-1)];
           cancel_d[k]  = cancel_kept[index_t'(k-1)];
         end
       end
@@ -232,6 +242,7 @@ module mr_tile_slot
       length_d[index_t'(count_kept)]  = push_length;
       tag_d[index_t'(count_kept)]     = push_tag;
       has_alt_d[index_t'(count_kept)] = push_has_alt;
+      order_d[index_t'(count_kept)]   = push_order;
       count_d                         = count_kept + count_t'(1);
     end
 
@@ -267,6 +278,7 @@ module mr_tile_slot
     length_q  <= length_d;
     tag_q     <= tag_d;
     has_alt_q <= has_alt_d;
+    order_q   <= order_d;
     rec_q     <= rec_d;
   end
 
@@ -278,6 +290,7 @@ module mr_tile_slot
   assign length = length_q;
   assign tag = tag_q;
   assign has_alt = has_alt_q;
+  assign order = order_q;
   assign age = age_q;
   assign cancelled = cancel_q;
   assign settled = (hold_q == '0) && (cancel_q != '0);

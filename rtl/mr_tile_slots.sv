@@ -20,26 +20,27 @@ module mr_tile_slots
   // --------------------------------------------------------------------------
   // Slot array, indexed [input][local output][VC]
   // --------------------------------------------------------------------------
-  logic    [REQ_COUNT_BITS-1:0]               slot_count    [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [REQ_COUNT_BITS-1:0]               slot_granted  [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [REQ_SLOT_DEPTH-1:0][LEN_BITS-1:0] slot_length   [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [REQ_SLOT_DEPTH-1:0][TAG_BITS-1:0] slot_tag      [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [REQ_SLOT_DEPTH-1:0]               slot_has_alt  [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [      AGE_BITS-1:0]               slot_age      [TILE_DIM] [TILE_DIM][NUM_VCS];
-  mr_gnt_t                                    slot_head     [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                       slot_masked   [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                       slot_deny     [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic    [REQ_SLOT_DEPTH-1:0]               slot_cancelled[TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                       slot_settled  [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                       slot_cancel   [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic      [REQ_COUNT_BITS-1:0]               slot_count    [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic      [REQ_COUNT_BITS-1:0]               slot_granted  [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic      [REQ_SLOT_DEPTH-1:0][LEN_BITS-1:0] slot_length   [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic      [REQ_SLOT_DEPTH-1:0][TAG_BITS-1:0] slot_tag      [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic      [REQ_SLOT_DEPTH-1:0]               slot_has_alt  [TILE_DIM] [TILE_DIM][NUM_VCS];
+  mr_order_t [REQ_SLOT_DEPTH-1:0]               slot_order    [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic      [      AGE_BITS-1:0]               slot_age      [TILE_DIM] [TILE_DIM][NUM_VCS];
+  mr_gnt_t                                      slot_head     [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                         slot_masked   [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                         slot_deny     [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic      [REQ_SLOT_DEPTH-1:0]               slot_cancelled[TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                         slot_settled  [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                         slot_cancel   [TILE_DIM] [TILE_DIM][NUM_VCS];
 
-  logic                                       slot_push     [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                       slot_mark     [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                       slot_forward  [TILE_DIM] [TILE_DIM][NUM_VCS];
-  logic                                       slot_direct   [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                         slot_push     [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                         slot_mark     [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                         slot_forward  [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                         slot_direct   [TILE_DIM] [TILE_DIM][NUM_VCS];
 
   // Column grant as seen by each input
-  logic    [      TILE_DIM-1:0]               cgnt_to       [TILE_DIM];
+  logic      [      TILE_DIM-1:0]               cgnt_to       [TILE_DIM];
 
   for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_cgnt_to
     for (genvar i = 0; i < TILE_DIM; i++) begin : g_in
@@ -72,6 +73,7 @@ module mr_tile_slots
             .push_length (req[i].length),
             .push_tag    (req[i].tag),
             .push_has_alt(req[i].has_alt),
+            .push_order  (req[i].order),
             .mark        (slot_mark[i][lo][v]),
             .forward     (slot_forward[i][lo][v]),
             .direct      (slot_direct[i][lo][v]),
@@ -87,6 +89,7 @@ module mr_tile_slots
             .length      (slot_length[i][lo][v]),
             .tag         (slot_tag[i][lo][v]),
             .has_alt     (slot_has_alt[i][lo][v]),
+            .order       (slot_order[i][lo][v]),
             .age         (slot_age[i][lo][v]),
             .masked      (slot_masked[i][lo][v]),
             .deny_go     (slot_deny[i][lo][v]),
@@ -149,16 +152,18 @@ module mr_tile_slots
         lane_d.valid     = |lane_req;
         lane_d.contended = |(lane_req & ~lane_win);
         for (int i = 0; i < TILE_DIM; i++) begin
-          logic [REQ_INDEX_BITS-1:0] first;
-          logic                      idle;
-          logic                      two_held;
-          logic                      two_new;
-          logic [      LEN_BITS-1:0] second_length;
+          logic      [REQ_INDEX_BITS-1:0] first;
+          logic                           idle;
+          logic                           two_held;
+          logic                           two_new;
+          logic      [      LEN_BITS-1:0] second_length;
+          mr_order_t                      second_order;
           first = REQ_INDEX_BITS'(slot_granted[i][lo][v]);
           idle = slot_granted[i][lo][v] == '0;
           two_held = idle && (slot_count[i][lo][v] >= REQ_COUNT_BITS'(2));
           two_new = idle && (slot_count[i][lo][v] == REQ_COUNT_BITS'(1)) && slot_push[i][lo][v];
           second_length = two_held ? slot_length[i][lo][v][1] : req[i].length;
+          second_order = two_held ? slot_order[i][lo][v][1] : req[i].order;
           if (lane_win[i]) begin
             lane_d.in_local  = lane_d.in_local | TILE_BITS'(i);
             lane_d.age       = lane_d.age | lane_age[i];
@@ -166,6 +171,8 @@ module mr_tile_slots
             lane_d.has_alt   = lane_d.has_alt | slot_has_alt[i][lo][v][first];
             lane_d.two_avail = lane_d.two_avail | two_held | two_new;
             lane_d.length1   = lane_d.length1 | ((two_held || two_new) ? second_length : '0);
+            lane_d.order0    = lane_d.order0 | slot_order[i][lo][v][first];
+            lane_d.order1    = lane_d.order1 | ((two_held || two_new) ? second_order : '0);
           end
         end
       end

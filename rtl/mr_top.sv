@@ -148,6 +148,7 @@ module mr_top
         .wr   (wr_if[p]),
         .rtres(rtres_if[p]),
         .row  (row_if[p]),
+        .cong (cong_if[p]),
         .cfg  (cfg_if[p])
     );
 

@@ -416,4 +416,71 @@ module mr_tx
   assign out_cr_count = cr_count_q;
   assign out_cr_cong  = cr_cong_q;
 
+  // --------------------------------------------------------------------------
+  // Ordered packets in flight
+  // --------------------------------------------------------------------------
+  // Each bank counts the ordered packets granted to this output whose tail
+  // has not left the core. A tail leaves when the link takes it or when it
+  // is dropped here. A tail still offered when the port goes down counts as
+  // left at once, because the link layer drops it.
+  // Only the ordered bit of the head is read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  mr_head_t                                       take_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           pkt_ordered;
+  logic                                           pkt_bank;
+  logic                                           ordered_q;
+  logic                                           bank_q;
+  logic                                           last_q;
+  logic                                           last_bank_q;
+  logic                                           last_left;
+  logic                                           tail_dropped;
+  logic     [NUM_BANKS-1:0][ORDER_COUNT_BITS-1:0] order_count_q;
+  logic     [NUM_BANKS-1:0][ORDER_COUNT_BITS-1:0] order_count_d;
+  logic     [NUM_BANKS-1:0]                       order_busy_q;
+
+  assign take_head    = mr_head_t'(out.flit.data[HEAD_BITS-1:0]);
+  assign pkt_ordered  = out.flit.head ? take_head.ordered : ordered_q;
+  assign pkt_bank     = out.flit.head ? out.flit.bank : bank_q;
+  assign last_left    = last_q && out_valid_q && (out_ready || !port_up);
+  assign tail_dropped = take && out.flit.tail && drop_flit && pkt_ordered;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      order_count_d[b] = order_count_q[b] + ORDER_COUNT_BITS'(credit.order_granted[b])
+          - ORDER_COUNT_BITS'(last_left && (last_bank_q == 1'(b)))
+          - ORDER_COUNT_BITS'(tail_dropped && (pkt_bank == 1'(b)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ordered_q     <= 1'b0;
+      bank_q        <= 1'b0;
+      last_q        <= 1'b0;
+      last_bank_q   <= 1'b0;
+      order_count_q <= '0;
+      order_busy_q  <= '0;
+    end else begin
+      if (take && out.flit.head) begin
+        ordered_q <= take_head.ordered;
+        bank_q    <= out.flit.bank;
+      end
+
+      if (send) begin
+        last_q      <= out.flit.tail && pkt_ordered;
+        last_bank_q <= pkt_bank;
+      end else if (last_left) begin
+        last_q <= 1'b0;
+      end
+
+      order_count_q <= order_count_d;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        order_busy_q[b] <= order_count_d[b] != '0;
+      end
+    end
+  end
+
+  assign cong.order_busy = order_busy_q;
+
 endmodule

@@ -146,6 +146,8 @@ module mr_vcsel
     route.alt_vc          = alt_ok ? vc_of(sel.cls, alt.level) : '0;
     route.alt_inter_group = alt_ok ? sel.alt_inter_group : '0;
     route.alt_revised     = alt_ok && (sel.revised || sel.first_hop);
+    route.ordered         = sel.ordered;
+    route.bank            = sel.bank;
     route.in_vc           = sel.in_vc;
   end
 

@@ -37,13 +37,27 @@ module mr_cong_chk
   logic [NUM_PORTS-1:0]                  selected_q;
   logic [CONG_BITS-1:0]                  field_now;
   logic [   COPY_LAG:0]                  history_q;
-  logic [NUM_PORTS-1:0][METRIC_BITS-1:0] metric_q   [COPY_LAG];
-  logic [CONG_BITS-1:0]                  field_q    [COPY_LAG];
+  logic [NUM_PORTS-1:0][METRIC_BITS-1:0] metric_q   [ COPY_LAG];
+  logic [CONG_BITS-1:0]                  field_q    [ COPY_LAG];
+  logic [NUM_BANKS-1:0]                  out_busy   [NUM_PORTS];
+  logic [NUM_BANKS-1:0]                  busy_now;
+  logic [NUM_BANKS-1:0]                  busy_q     [ COPY_LAG];
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_metric
     assign metric[o] = cong[o].metric;
     assign selected[o] = cong[o].up
         && (cfg.cong_use_sel ? cfg.cong_sel[o] : (mr_role_e'(cfg.roles[o]) == ROLE_GLOBAL));
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_busy
+    assign out_busy[o] = cong[o].order_busy;
+  end
+
+  always_comb begin
+    busy_now = '0;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      busy_now = busy_now | out_busy[o];
+    end
   end
 
   always_comb begin
@@ -62,15 +76,18 @@ module mr_cong_chk
       for (int k = 0; k < COPY_LAG; k++) begin
         metric_q[k] <= '0;
         field_q[k]  <= '0;
+        busy_q[k]   <= '0;
       end
     end else begin
       selected_q  <= selected;
       history_q   <= {history_q[COPY_LAG-1:0], 1'b1};
       metric_q[0] <= metric;
       field_q[0]  <= field_now;
+      busy_q[0]   <= busy_now;
       for (int k = 1; k < COPY_LAG; k++) begin
         metric_q[k] <= metric_q[k-1];
         field_q[k]  <= field_q[k-1];
+        busy_q[k]   <= busy_q[k-1];
       end
     end
   end
@@ -103,6 +120,13 @@ module mr_cong_chk
     assert property (@(posedge clk) disable iff (!rst_n || !history_q[COPY_LAG])
         cong[p].field == field_q[COPY_LAG-1])
     else $error("%m: field of port %0d is not the largest selected metric", p);
+
+    // The hold of ordered packets across a swap counts on this lag being
+    // exact, the same for every output and every input.
+    a_order_busy_copy :
+    assert property (@(posedge clk) disable iff (!rst_n || !history_q[COPY_LAG])
+        cong[p].order_busy_any == busy_q[COPY_LAG-1])
+    else $error("%m: ordered busy flags at input %0d are not %0d cycles behind", p, COPY_LAG);
 
     // Last field sent on the up port and cycles since the last message, as
     // seen on out_cr, including a message that leaves in this cycle.

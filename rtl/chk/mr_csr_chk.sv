@@ -29,6 +29,7 @@ module mr_csr_chk
     input logic                                     rd_valid,
     input mr_ev_t [ NUM_PORTS-1:0][NUM_SOURCES-1:0] ev_in,
     input logic   [ NUM_PORTS-1:0]                  active_bank,
+    input logic   [ NUM_PORTS-1:0]                  order_drained,
     input logic                                     bank_sel,
     input logic                                     tbl_wr_valid,
     input logic                                     tbl_wr_bank,
@@ -138,6 +139,26 @@ module mr_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       tbl_wr_valid |-> (tbl_wr_bank != bank_sel) && !(|(active_bank ^ {NUM_PORTS{!tbl_wr_bank}})));
 
+  // A swap is taken in the cycle after the write, and only when every input
+  // used the selected bank and had drained the other one in the cycle before
+  // the write.
+  logic [1:0] swap_ok_q;
+  logic       bank_prev_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      swap_ok_q   <= '1;
+      bank_prev_q <= 1'b0;
+    end else begin
+      swap_ok_q   <= {swap_ok_q[0], (active_bank == {NUM_PORTS{bank_sel}}) && (&order_drained)};
+      bank_prev_q <= bank_sel;
+    end
+  end
+
+  a_swap_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_sel != bank_prev_q) |-> swap_ok_q[1])
+  else $error("%m: bank swap taken before the previous one had drained");
+
   a_tbl_write_index :
   assert property (@(posedge clk) disable iff (!rst_n)
       tbl_wr_valid |-> (tbl_wr_sel == TBL_GROUP) ||
@@ -193,6 +214,7 @@ bind mr_csr mr_csr_chk #(
     .rd_valid      (rd_valid),
     .ev_in         (ev_in),
     .active_bank   (active_bank),
+    .order_drained (order_drained),
     .bank_sel      (bank_sel_q),
     .tbl_wr_valid  (tbl_wr_valid_q),
     .tbl_wr_bank   (tbl_wr_bank_q),

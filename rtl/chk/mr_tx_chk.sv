@@ -52,7 +52,15 @@ module mr_tx_chk
     input logic                     out_cr_valid,
     input logic [      VC_BITS-1:0] out_cr_vc,
     input logic                     out_cr_pool,
-    input logic [CR_COUNT_BITS-1:0] out_cr_count
+    input logic [CR_COUNT_BITS-1:0] out_cr_count,
+
+    // ordered packets in flight
+    input logic [NUM_BANKS-1:0][                 1:0] order_granted,
+    input logic [NUM_BANKS-1:0][ORDER_COUNT_BITS-1:0] order_count,
+    input logic [NUM_BANKS-1:0][ORDER_COUNT_BITS-1:0] order_count_next,
+    input logic [NUM_BANKS-1:0]                       order_busy,
+    input logic                                       order_last,
+    input logic                                       order_last_left
 );
 
   // --------------------------------------------------------------------------
@@ -301,55 +309,84 @@ module mr_tx_chk
   c_short_refund :
   cover property (@(posedge clk) disable iff (!rst_n) refund_valid);
 
+  // --------------------------------------------------------------------------
+  // Ordered packets in flight
+  // --------------------------------------------------------------------------
+  // A tail that leaves must have been counted at its grant, so no count
+  // falls below zero, and the busy flag follows its count.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    a_order_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (ORDER_COUNT_BITS + 1)'(order_count_next[b])
+        <= (ORDER_COUNT_BITS + 1)'(order_count[b]) + (ORDER_COUNT_BITS + 1)'(order_granted[b]))
+    else $error("%m: ordered packet of bank %0d left without a grant", b);
+
+    a_order_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) order_busy[b] == (order_count[b] != '0))
+    else $error("%m: ordered busy flag of bank %0d does not follow its count", b);
+  end
+
+  c_order_tail_down :
+  cover property (@(posedge clk) disable iff (!rst_n) order_last_left && !out_ready);
+
+  c_order_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) order_busy != '0 && order_last);
+
 endmodule
 
 bind mr_tx mr_tx_chk u_mr_tx_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .port_up     (crret.port_up),
-    .port_up_next(crret.port_up_next),
-    .cnt_res     (credit.cnt_res),
-    .cnt_shared  (credit.cnt_shared),
-    .charge_valid(credit.charge_valid),
-    .charge_vc   (credit.charge_vc),
-    .charge_pool (credit.charge_pool),
-    .charge_flits(credit.charge_flits),
-    .ret_valid   (ret_valid),
-    .ret_vc      (in_cr_vc),
-    .ret_pool    (in_cr_pool),
-    .ret_count   (in_cr_count),
-    .refund_valid(refund_valid_q),
-    .refund_vc   (refund_vc_q),
-    .refund_pool (refund_pool_q),
-    .refund_count(refund_count_q),
-    .ovf_event   (cfg.tx_ev.valid && (cfg.tx_ev.code == EV_CREDIT_OVF)),
-    .discard_ev  (cfg.tx_ev.valid && (cfg.tx_ev.code == EV_EPOCH_DISCARD)),
-    .event_vc    (cfg.tx_ev.vc),
-    .ovf_pending (pend_valid_q),
-    .epoch       (credit.epoch),
-    .take_valid  (out.valid),
-    .take_ready  (out.ready),
-    .take_head   (out.flit.head),
-    .take_epoch  (out.flit.epoch),
-    .send        (send),
-    .link_lost   (link_lost),
-    .pkt_sent    (pkt_sent),
-    .pkt_length  (pkt_length),
-    .out_valid   (out_valid),
-    .out_data    (out_data),
-    .out_vc      (out_vc),
-    .out_head    (out_head),
-    .out_tail    (out_tail),
-    .out_err     (out_err),
-    .out_pool    (out_pool),
-    .out_ready   (out_ready),
-    .cr_valid    (crret.valid),
-    .cr_vc       (crret.vc),
-    .cr_pool     (crret.pool),
-    .cr_count    (crret.count),
-    .cr_ready    (crret.ready),
-    .out_cr_valid(out_cr_valid),
-    .out_cr_vc   (out_cr_vc),
-    .out_cr_pool (out_cr_pool),
-    .out_cr_count(out_cr_count)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .port_up         (crret.port_up),
+    .port_up_next    (crret.port_up_next),
+    .cnt_res         (credit.cnt_res),
+    .cnt_shared      (credit.cnt_shared),
+    .charge_valid    (credit.charge_valid),
+    .charge_vc       (credit.charge_vc),
+    .charge_pool     (credit.charge_pool),
+    .charge_flits    (credit.charge_flits),
+    .ret_valid       (ret_valid),
+    .ret_vc          (in_cr_vc),
+    .ret_pool        (in_cr_pool),
+    .ret_count       (in_cr_count),
+    .refund_valid    (refund_valid_q),
+    .refund_vc       (refund_vc_q),
+    .refund_pool     (refund_pool_q),
+    .refund_count    (refund_count_q),
+    .ovf_event       (cfg.tx_ev.valid && (cfg.tx_ev.code == EV_CREDIT_OVF)),
+    .discard_ev      (cfg.tx_ev.valid && (cfg.tx_ev.code == EV_EPOCH_DISCARD)),
+    .event_vc        (cfg.tx_ev.vc),
+    .ovf_pending     (pend_valid_q),
+    .epoch           (credit.epoch),
+    .take_valid      (out.valid),
+    .take_ready      (out.ready),
+    .take_head       (out.flit.head),
+    .take_epoch      (out.flit.epoch),
+    .send            (send),
+    .link_lost       (link_lost),
+    .pkt_sent        (pkt_sent),
+    .pkt_length      (pkt_length),
+    .out_valid       (out_valid),
+    .out_data        (out_data),
+    .out_vc          (out_vc),
+    .out_head        (out_head),
+    .out_tail        (out_tail),
+    .out_err         (out_err),
+    .out_pool        (out_pool),
+    .out_ready       (out_ready),
+    .cr_valid        (crret.valid),
+    .cr_vc           (crret.vc),
+    .cr_pool         (crret.pool),
+    .cr_count        (crret.count),
+    .cr_ready        (crret.ready),
+    .out_cr_valid    (out_cr_valid),
+    .out_cr_vc       (out_cr_vc),
+    .out_cr_pool     (out_cr_pool),
+    .out_cr_count    (out_cr_count),
+    .order_granted   (credit.order_granted),
+    .order_count     (order_count_q),
+    .order_count_next(order_count_d),
+    .order_busy      (order_busy_q),
+    .order_last      (last_q),
+    .order_last_left (last_left)
 );

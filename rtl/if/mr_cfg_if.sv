@@ -40,6 +40,7 @@ interface mr_cfg_if;
   logic       [TBL_DATA_BITS-1:0]      tbl_wr_data;
   logic                                tbl_bank;
   logic                                active_bank;
+  logic                                order_drained;
 
   // status and events
   logic                                port_up;
@@ -83,6 +84,7 @@ interface mr_cfg_if;
       output tbl_wr_data,
       output tbl_bank,
       input active_bank,
+      input order_drained,
       input port_up,
       input rx_ev,
       input ibuf_ev,
@@ -132,7 +134,14 @@ interface mr_cfg_if;
 
   modport vcsel(output rt_nonmin, output rt_revised);
 
-  modport ibuf(input reroute_timeout, output ibuf_ev, output move_nonmin, output move_revised);
+  modport ibuf(
+      input reroute_timeout,
+      input active_bank,
+      output ibuf_ev,
+      output move_nonmin,
+      output move_revised,
+      output order_drained
+  );
 
   modport fabric(input reroute_timeout);
 

@@ -18,9 +18,25 @@ interface mr_cong_if;
   // congestion field for this port's credit messages
   logic [  CONG_BITS-1:0]                  field;
 
-  modport tx(output metric, output up, input field);
+  // this output holds ordered packets of the bank that are granted and have
+  // not left, registered in mr_tx
+  logic [  NUM_BANKS-1:0]                  order_busy;
 
-  modport cong(input metric, input up, output metrics, output field);
+  // any output's order_busy of two cycles before, as seen by this input
+  logic [  NUM_BANKS-1:0]                  order_busy_any;
+
+  modport tx(output metric, output up, output order_busy, input field);
+
+  modport cong(
+      input metric,
+      input up,
+      input order_busy,
+      output metrics,
+      output field,
+      output order_busy_any
+  );
 
   modport adapt(input metrics);
+
+  modport ibuf(input order_busy_any);
 endinterface

@@ -13,6 +13,10 @@ interface mr_rtcand_if;
   logic                                                     nonminimal;
   logic            [        GROUP_BITS-1:0]                 inter_group;
   logic                                                     revised;
+  logic                                                     ordered;
+
+  // bank that routed the head
+  logic                                                     bank;
 
   // routing case, none set is the source phase
   logic                                                     eject;
@@ -47,6 +51,8 @@ interface mr_rtcand_if;
       output nonminimal,
       output inter_group,
       output revised,
+      output ordered,
+      output bank,
       output eject,
       output dest,
       output inter,
@@ -70,6 +76,8 @@ interface mr_rtcand_if;
       input nonminimal,
       input inter_group,
       input revised,
+      input ordered,
+      input bank,
       input eject,
       input dest,
       input inter,

@@ -13,6 +13,8 @@ interface mr_rtsel_if;
   logic                       nonminimal;
   logic [GROUP_BITS-1:0]      inter_group;
   logic                       revised;
+  logic                       ordered;
+  logic                       bank;
 
   // routing phase, none set is the source phase
   logic                       eject;
@@ -42,6 +44,8 @@ interface mr_rtsel_if;
       output nonminimal,
       output inter_group,
       output revised,
+      output ordered,
+      output bank,
       output eject,
       output dest,
       output inter,
@@ -62,6 +66,8 @@ interface mr_rtsel_if;
       input nonminimal,
       input inter_group,
       input revised,
+      input ordered,
+      input bank,
       input eject,
       input dest,
       input inter,

@@ -433,11 +433,13 @@ module tb_col;
       lane.age       = AGE_BITS'(slot_age[r][best][v]);
       lane.in_local  = TILE_BITS'(best);
       lane.length0   = LEN_BITS'(pkts[id0].length);
+      lane.order0    = pkt_order(id0);
       lane.contended = (users > 1);
       if (slot_n[r][best][v] == 2) begin
         id1            = slot_id[r][best][v][1];
         lane.two_avail = 1'b1;
         lane.length1   = LEN_BITS'(pkts[id1].length);
+        lane.order1    = pkt_order(id1);
       end
     end
   endtask
@@ -613,6 +615,14 @@ module tb_col;
     return data;
   endfunction
 
+  // The ordered bit of a head is bit 45 of its data, and the bank is drawn
+  // from the packet number.
+  function automatic mr_order_t pkt_order(input int id);
+    logic [FLIT_WIDTH-1:0] data;
+    data = flit_data(id, 0);
+    return '{ordered: data[45], bank: 1'(id / 3)};
+  endfunction
+
   function automatic mr_fab_flit_t make_flit(input int id, input int idx);
     mr_fab_flit_t f;
     f        = '0;
@@ -625,6 +635,7 @@ module tb_col;
     f.lout   = '0;
     f.length = LEN_BITS'(pkts[id].length);
     f.epoch  = pkts[id].epoch[0];
+    f.bank   = pkt_order(id).bank;
     f.age    = AGE_BITS'(pkts[id].age);
     return f;
   endfunction
@@ -1986,6 +1997,13 @@ module tb_col;
            n_pkt_strobes,
            n_link_flits,
            n_link_heads
+           ));
+    end
+    if (u_tx.order_count_q != '0) begin
+      fail($sformatf(
+           "ordered packets still counted in flight after the drain: %0d and %0d",
+           u_tx.order_count_q[0],
+           u_tx.order_count_q[1]
            ));
     end
     foreach (pkts[i]) begin

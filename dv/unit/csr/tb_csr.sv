@@ -83,6 +83,7 @@ module tb_csr;
   logic        [  NUM_PORTS-1:0]                  port_up = '0;
   logic        [  NUM_PORTS-1:0]                  route_bank;
   logic        [  NUM_PORTS-1:0]                  route_hold = '0;
+  logic        [  NUM_PORTS-1:0]                  drain_hold = '0;
   logic        [  NUM_PORTS-1:0]                  tbl_bank;
   mr_ev_t      [  NUM_PORTS-1:0][    NUM_SRC-1:0] ev = '0;
   logic        [  NUM_PORTS-1:0][NUM_STROBES-1:0] strobe = '0;
@@ -108,6 +109,7 @@ module tb_csr;
 
     assign cfg_if[p].port_up      = port_up[p];
     assign cfg_if[p].active_bank  = route_bank[p];
+    assign cfg_if[p].order_drained = !drain_hold[p];
     assign cfg_if[p].rx_ev        = ev[p][0];
     assign cfg_if[p].ibuf_ev      = ev[p][1];
     assign cfg_if[p].col_ev       = ev[p][2];
@@ -837,6 +839,41 @@ module tb_csr;
     end while (!data[8] && polls < 100);
     check(data == 32'h100, $sformatf("bank swap back, BANK_CTRL %h", data));
     table_write(1'b1, 2'd0, 100, 1'b1);
+
+    // an input that has not drained its ordered packets of the old bank
+    // keeps the done bit low, and a swap until then is refused
+    drain_hold[0] = 1'b1;
+    cycles(3);
+    expect_read(A_BANK_CTRL, 32'h0);
+    write_err(A_BANK_CTRL, 32'h1);
+    expect_read(A_BANK_CTRL, 32'h0);
+    check(tbl_bank == '0, "selected bank changed by a refused swap");
+    drain_hold[0] = 1'b0;
+    cycles(3);
+    expect_read(A_BANK_CTRL, 32'h100);
+    write_ok(A_BANK_CTRL, 32'h1);
+    drain_hold = '1;
+    polls = 0;
+    do begin
+      read_ok(A_BANK_CTRL, data);
+      polls++;
+    end while (polls < 20);
+    check(data == 32'h1, $sformatf("swap done while inputs have not drained, BANK_CTRL %h", data));
+    write_err(A_BANK_CTRL, 32'h0);
+    drain_hold = '0;
+    polls = 0;
+    do begin
+      read_ok(A_BANK_CTRL, data);
+      polls++;
+    end while (!data[8] && polls < 100);
+    check(data == 32'h101, $sformatf("swap done after the drain, BANK_CTRL %h", data));
+    write_ok(A_BANK_CTRL, 32'h0);
+    polls = 0;
+    do begin
+      read_ok(A_BANK_CTRL, data);
+      polls++;
+    end while (!data[8] && polls < 100);
+    check(data == 32'h100, $sformatf("swap back after the drain, BANK_CTRL %h", data));
   endtask
 
   // --------------------------------------------------------------------------

@@ -33,7 +33,13 @@ module tb_ibuf;
   mr_wr_if wr ();
   mr_rtres_if rtres ();
   mr_row_if row ();
+  mr_cong_if cong ();
   mr_cfg_if cfg ();
+
+  // Every packet is routed with bank 0 and no output holds ordered packets,
+  // so no ordered packet is held here.
+  assign cfg.active_bank = 1'b0;
+  assign cong.order_busy_any = '0;
 
   mr_ibuf dut (
       .clk  (clk),
@@ -41,6 +47,7 @@ module tb_ibuf;
       .wr   (wr),
       .rtres(rtres),
       .row  (row),
+      .cong (cong),
       .cfg  (cfg)
   );
 
@@ -865,6 +872,7 @@ module tb_ibuf;
         route.alt_vc          = VC_BITS'(p_alt_ovc[id]);
         route.alt_inter_group = GROUP_BITS'(p_alt_igroup[id]);
         route.alt_revised     = p_alt_rev[id];
+        route.ordered         = p_ordered[id];
         route.in_vc           = VC_BITS'(p_vc[id]);
         rtres.route <= route;
         p_route_cyc[id] = cyc + 1;
