@@ -66,7 +66,7 @@ mr_col_if     one per output            the tiles of its column and mr_col
 mr_credit_if  one per output            mr_col and mr_tx
 mr_out_if     one per output            mr_col and mr_tx
 mr_crret_if   one per port              mr_rx and mr_tx of the same port
-mr_cong_if    one per port              mr_tx, mr_cong and mr_adapt
+mr_cong_if    one per port              mr_tx, mr_cong, mr_adapt and mr_ibuf
 mr_cfg_if     one per port              mr_csr and the port units
 ============  ========================  ====================================
 
@@ -446,6 +446,82 @@ mr_ibuf_deny_chk  A denial names an entry that is requested, not granted and
                   request.
 ================  ============================================================
 
+3.6 Ordered packets across a bank swap
+--------------------------------------
+
+A swap can send the next packets of an ordered flow to another output,
+where they could overtake the packets that the old bank sent to a stalled
+output. The inputs therefore hold the first ordered packets of the new bank
+until the outputs report that the ordered packets of the old bank have
+left. Every route result carries the bank that routed it and the ordered bit
+of its head, and every request carries both into the tile slot and onto the
+lane (order0 and order1 of mr_lane_t).
+
+Each output counts, per bank, the ordered packets that it has granted with
+credits and whose tail has not left (mr_col_alloc and mr_tx). The count
+rises one cycle after the grant decision, from the registered order_granted
+of mr_credit_if, and falls when the link takes an ordered tail, when mr_tx
+drops one, or when the port goes down while one is offered, because the
+link layer then drops it. Drop grants are not counted, since their packets
+never leave the input. mr_tx shows a registered busy flag per bank, and
+mr_cong ORs the flags of every output in its column stage and its row stage,
+so each input sees order_busy_any two cycles after the flags.
+
+mr_ibuf_order keeps, per bank, the count of the input's own ordered packets
+that were routed and not yet granted, and a drained flag. The flag falls
+with each ordered route result of its bank. It rises once the count is zero,
+ORDER_SETTLE_CYCLES have passed since the last such grant and the busy flag
+of the bank is seen clear. An ordered packet of the bank in use may not
+request while the other bank has not drained. The wait is exact for the
+reasons below.
+
+- An input sees a grant at least one cycle after the column grant register,
+  and the output counts the grant from the cycle after that register, so
+  the count holds the packet no later than the cycle the input sees it.
+- A busy flag seen in cycle t is the state of every output's count in cycle
+  t - 2. The input trusts a clear flag from five cycles after the grant
+  (two to register and count it, three of ORDER_SETTLE_CYCLES), three more
+  than needed.
+- Heads leave the route pipeline in order, so every ordered packet routed
+  with the old bank has raised the count before the first packet of the new
+  bank can request.
+
+Only the bank in use waits, and only for the other bank. BANK_CTRL refuses
+a swap until every input reports the other bank drained (cfg
+order_drained), so the other bank never holds packets younger than those of
+the bank in use, and two swaps in quick succession keep at most two
+generations of packets in the core. The report waits four cycles after the
+input moves to the new bank, for the heads that the old bank routed and
+that are still in the route pipeline. The hold ends at the earliest four
+cycles after the link takes the last old tail (the count, two broadcast
+stages and the drained register), and the held packet then requests under
+the rules of section 3.1, so its head leaves well after that tail. Packets that are not ordered never wait, and an ordered packet waits
+only when its input routed ordered packets with the old bank.
+
+The busy flags are shared by all inputs, so an input can wait for ordered
+packets of the old bank from other inputs as well. They are finite, because
+no input routes with the old bank once the swap has been taken, so no
+packet waits forever unless an output is held by out_ready. The hold costs
+nothing at zero load and nothing to traffic that does not cross a swap.
+
+The bound checkers listed below assert the rules.
+
+=================  =========================================================
+Checker            Assertions
+=================  =========================================================
+mr_ibuf_order_chk  An ordered request of the bank in use goes out only when
+                   the checker's own count of the other bank's ordered
+                   packets is zero and the busy flag was seen clear at least
+                   two cycles after their last grant. The drain report
+                   holds the same condition.
+mr_tx_chk          No count falls below zero, and the busy flag follows its
+                   count.
+mr_cong_chk        Every input's order_busy_any is the OR of every output's
+                   flags of exactly two cycles before.
+mr_csr_chk         A swap is taken only when every input used the selected
+                   bank and had drained the other one.
+=================  =========================================================
+
 4 Pipeline and latency
 ======================
 
@@ -540,7 +616,7 @@ Slot sideband           port      mr_ram_1r1w, 512 x 3 (tail, err, pool),
 Slot links              port      mr_ram_1r1w, 512 x 10 (next slot, cut)
 Free list               port      mr_ram_1r1w, 512 x 9, with a fill counter
                                   and two staging flops
-Packet descriptors      port      mr_ram_1r1w, 512 x 39 (length, route),
+Packet descriptors      port      mr_ram_1r1w, 512 x 41 (length, route),
                                   indexed by head slot
 Window wait lists       port      mr_ram_1r1w, 512 x 9, indexed by head slot
 Group table             port      mr_ram_1r1w, 1024 x 18 (two banks)

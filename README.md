@@ -76,6 +76,10 @@ The following is built and tested in this release.
   unit-ibuf (see the known issues for the top level).
 - AXI4-Lite register block with table programming, bank swap, per-port
   counters, an error log and an interrupt.
+- Ordered flows kept in order across a bank swap. An ordered packet that the
+  new bank routes waits at its input until every output reports the ordered
+  packets of the old bank gone, and BANK_CTRL refuses a swap until the
+  previous one has drained (top2-bank-swap, seeds 1 to 40).
 
 ## Documents
 
@@ -442,7 +446,6 @@ and in dv/known_failures.txt.
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
 | One mutant waived | M24 of dv/mutants.tsv is waived, with its reason in dv/mutants_waived.txt. It would need the route pipeline and mr_ibuf in one proof. M04, also waived before, left the table when the four-request window removed its line. |
-| Ordered flows across a bank swap | top2-bank-swap fails with seed 1 and is in dv/known_failures.txt. Around the third swap, the old bank routes an ordered packet of input 0 (packet 1846) to output 0, the new bank routes a later packet of its flow (packet 1848) to output 1, and packet 1848 leaves first. This breaks the rule that ordered packets leave in order for each source and destination pair. No part of the design keeps an ordered flow in order once a swap moves its destination to another output, and doc/interface.rst section 10 assumes that ordered packets take one path. Over seeds 1 to 40 the test fails with seeds 1, 11, 12, 16, 24, 29 and 40, and with packet ages taken from window entry it failed with seeds 7, 11, 20, 27 and 40, always in the same way. A fix must hold the first ordered packet that the new bank routes until every ordered packet that the input routed with the old bank has left its output, and has not been designed yet. |
 | Hierarchical blocks change a cycle count | With mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric verilated as hierarchical blocks, top2-random seed 1 passed in 12,359 cycles instead of the 12,460 of a flat build, of the earlier build and of the build with the tile and the RAM wrapper as blocks. The cycle count does not depend on the random initial values. The four units stay flat in the testbench build until the cause is known. |
 | Full-size smoke test | top8-smoke fails and is in dv/known_failures.txt. 128 of its 4,096 packets, which the reference model expects to be dropped as unroutable, are not delivered, and the error log overflows in the burst (112 entries lost), so the scoreboard cannot match them to log events. Whether the drops themselves are right has not been traced, so the fault may lie in the test's use of the log or in the RTL. |
 | Missing tests | top8-directed (six by six pairs in each role layout at full size) is not in the test list. It did not finish within 8 minutes in its first run, and after the 51-minute full-size build its run time, up to its 3,600 s limit, would bring CI near its 120-minute limit. top4-directed, which covers every input and output pair at TILE_DIM 4, is not in the list either, because it had not finished after 21 minutes of CPU time. The late-input hot spot at full size (make perf-hotspot-late) has not been run. |
