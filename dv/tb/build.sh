@@ -32,6 +32,7 @@ sources=(
   dv/tb/test_link.cpp
   dv/tb/test_perf.cpp
   dv/tb/test_adapt.cpp
+  dv/tb/test_swap.cpp
   dv/tb/tests.cpp
   dv/tb/main.cpp
 )

@@ -42,6 +42,9 @@ void test_adaptive_zero(Harness& h);
 void test_ordered_adaptive(Harness& h);
 void test_cong_field(Harness& h);
 void test_adaptive_swap(Harness& h);
+void test_swap_stall(Harness& h);
+void test_swap_twice(Harness& h);
+void test_swap_down(Harness& h);
 
 namespace {
 
@@ -84,6 +87,9 @@ const Entry kTests[] = {
     {"ordered-adaptive", test_ordered_adaptive},
     {"cong-field", test_cong_field},
     {"adaptive-swap", test_adaptive_swap},
+    {"swap-stall", test_swap_stall},
+    {"swap-twice", test_swap_twice},
+    {"swap-down", test_swap_down},
 };
 
 }  // namespace
