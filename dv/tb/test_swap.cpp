@@ -2,6 +2,7 @@
 // test_swap.cpp : ordered flows across bank swaps
 // ============================================================================
 #include <algorithm>
+#include <deque>
 #include <map>
 
 #include "test_lib.h"
@@ -165,7 +166,7 @@ class FlowWatch {
     for (const Swap& w : swaps_) {
       if (s.sent < w.open) return g;
       if (s.sent <= w.close) {
-        if (!s.leaves) return -1;
+        if (!s.leaves || size_t(s.flow) >= w.old_port.size()) return -1;
         int o = w.old_port[size_t(s.flow)];
         int n = w.new_port[size_t(s.flow)];
         if (o == n) return -1;
@@ -207,7 +208,7 @@ class FlowWatch {
 
  private:
   Harness& h_;
-  std::vector<Flow> flows_;
+  std::deque<Flow> flows_;
   std::map<uint32_t, Sent> sent_;
   std::vector<Swap> swaps_;
 };
@@ -295,6 +296,7 @@ void test_swap_stall(Harness& h) {
   h.start();
   h.program_bank(0);
   h.sb.keep_delivered = true;
+  const int fresh_count = 4;
 
   int want = 0;
   int queued = 0;
@@ -304,12 +306,15 @@ void test_swap_stall(Harness& h) {
     ++queued;
   });
 
+  // The fresh input routed no ordered packet with the old bank, so its
+  // ordered packets to the same endpoint are not held.
   struct Phase {
     int old_port;
     int new_port;
     int old_count;
+    int fresh;
   };
-  const Phase phases[] = {{a, b, 24}, {b, a, 3}};
+  const Phase phases[] = {{a, b, 24, 3}, {b, a, 3, 2}};
   for (const Phase& ph : phases) {
     int nb = 1 - h.cfg.selected;
     int first = queued;
@@ -329,6 +334,9 @@ void test_swap_stall(Harness& h) {
     want += new_count;
     if (select_bank(h, nb, &sw) != reg::kOkay) error("BANK_CTRL write refused");
     w.add_swap(sw);
+
+    int fresh = w.add(ph.fresh, endpoint, 0);
+    for (int k = 0; k < fresh_count; ++k) w.send(fresh, h.rng.range(0, 8));
 
     // unordered packets of the same input on another VC are never held
     std::vector<uint32_t> others;
@@ -358,6 +366,13 @@ void test_swap_stall(Harness& h) {
     if (others_out != other_count)
       error("%d of %d unordered packets to output %d left while output %d was stalled",
             others_out, other_count, c, ph.old_port);
+    int fresh_out = 0;
+    for (uint32_t id : w.flow(fresh).ids)
+      if (w.packet(id).tail && w.packet(id).tail < release) ++fresh_out;
+    if (fresh_out != fresh_count)
+      error("%d of %d ordered packets of input %d, which routed none with the old bank, left "
+            "while output %d was stalled",
+            fresh_out, fresh_count, ph.fresh, ph.old_port);
 
     int on_old = 0;
     int on_new = 0;
@@ -402,7 +417,7 @@ void test_swap_stall(Harness& h) {
     h.drain();
     h.read_log();
   }
-  w.check_flow(f);
+  for (int k = 0; k < w.count(); ++k) w.check_flow(k);
   w.check_inputs(h.P);
   h.finish();
 }
