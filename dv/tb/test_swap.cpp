@@ -109,13 +109,6 @@ class FlowWatch {
   int count() const { return int(flows_.size()); }
   int size(int f) const { return int(flows_[size_t(f)].ids.size()); }
 
-  int left(int f) const {
-    int n = 0;
-    for (uint32_t id : flows_[size_t(f)].ids)
-      if (sent_.at(id).tail) ++n;
-    return n;
-  }
-
   int on_port(int f, int port) const {
     int n = 0;
     for (uint32_t id : flows_[size_t(f)].ids)
@@ -252,24 +245,6 @@ static bool ports_use(Harness& h, int bank) {
   for (int p = 0; p < h.P; ++p)
     if (((h.read_ok(reg::port_reg(p, reg::kPortStatus)) >> 2) & 1) != uint32_t(bank)) all = false;
   return all;
-}
-
-static uint64_t first_head_on(const FlowWatch& w, int f, int port) {
-  uint64_t t = ~0ULL;
-  for (uint32_t id : w.flow(f).ids) {
-    const FlowWatch::Sent& s = w.packet(id);
-    if (s.leaves && s.port == port) t = std::min(t, s.head);
-  }
-  return t;
-}
-
-static uint64_t last_tail_on(const FlowWatch& w, int f, int port) {
-  uint64_t t = 0;
-  for (uint32_t id : w.flow(f).ids) {
-    const FlowWatch::Sent& s = w.packet(id);
-    if (s.leaves && s.port == port) t = std::max(t, s.tail);
-  }
-  return t;
 }
 
 // ----------------------------------------------------------------------------
