@@ -400,17 +400,18 @@ void test_swap_stall(Harness& h) {
 // ----------------------------------------------------------------------------
 // Two swaps in quick succession, flows moving between three outputs
 // ----------------------------------------------------------------------------
-// Flow k of input k goes to output 1 + (k + m) % 3 under mapping m. Input 3
-// keeps one flow on output 0, and every input adds unordered packets.
+// Moving flow k leaves input k % 3 for output 1 + (k + k / 3 + m) % 3 under
+// mapping m, so input 0 has two ordered flows on two VCs and two outputs.
+// Input 3 keeps one flow on output 0, and every input adds unordered packets.
 void test_swap_twice(Harness& h) {
   config_switch(h, kAllEndpoints);
   set_neighbor_delays(h);
-  const int moving = 3;
+  const int moving = 4;
   const int flow_base = 20;
   const int poison = 8;
   const int fixed = 9;
   const int spare = 10;
-  auto out_of = [](int k, int m) { return 1 + (k + m) % 3; };
+  auto out_of = [](int k, int m) { return 1 + (k + k / 3 + m) % 3; };
   int map_of[2] = {0, 0};
   for (int bank = 0; bank < 2; ++bank) {
     for (int k = 0; k < moving; ++k)
@@ -418,7 +419,7 @@ void test_swap_twice(Harness& h) {
     h.cfg.bank[bank].ep[fixed].port = 0;
   }
   FlowWatch w(h);
-  for (int k = 0; k < moving; ++k) w.add(k, flow_base + k, k & 1);
+  for (int k = 0; k < moving; ++k) w.add(k % 3, flow_base + k, k & 1);
   w.add(3, fixed, 1);
   h.start();
   h.program_bank(0);
