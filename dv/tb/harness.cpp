@@ -82,6 +82,7 @@ void Harness::step() {
   if (rst_n || in_reset_settled) axi.sense(asen_, adrv_, rst_n);
   if (!rst_n) ++reset_cycles_;
   for (auto& h : hooks) h();
+  if (rst_n) log_service_step();
 
   if (watchdog_on && rst_n && cycle - last_progress > watchdog) {
     if (sb.outstanding_must() > 0) {
@@ -129,6 +130,11 @@ void Harness::reset(int cycles) {
   axi.core_reset();
   log.clear();
   log_lost = 0;
+  log_service_on_ = false;
+  log_state_ = LogState::kIdle;
+  log_status_.reset();
+  log_data_.reset();
+  log_pop_.reset();
   cfg.selected = 0;
   run(uint64_t(std::max(cycles - 1, 1)));
   rst_n = true;
@@ -413,27 +419,144 @@ bool Harness::drain(uint64_t limit) {
   return ok;
 }
 
+void Harness::note_log_lost(uint32_t lost) {
+  if (lost == log_lost) return;
+  if (!allow_log_loss) error("error log lost %u entries", lost);
+  log_lost = lost;
+}
+
+void Harness::take_log_entry(uint32_t data) {
+  if (!(data >> 31)) error("error log entry 0x%08x without the valid bit", data);
+  reg::LogEntry e = reg::decode_log(data);
+  debug("log: %s port %d vc %d", ev_name(e.code), e.port, e.vc);
+  log.push_back(e);
+}
+
 void Harness::read_log() {
+  // let the interrupt service finish the entry it is on
+  log_hold_ = true;
+  run_until([&] { return log_state_ == LogState::kIdle; }, 2000, "the error log service");
   for (int round = 0; round < 64; ++round) {
     uint32_t st = read_ok(reg::kErrlogStatus);
     int n = int(st & 0xff);
-    uint32_t lost = st >> 16;
-    if (lost != log_lost) {
-      if (!allow_log_loss) error("error log lost %u entries", lost);
-      log_lost = lost;
+    note_log_lost(st >> 16);
+    if (n == 0) {
+      log_hold_ = false;
+      return;
     }
-    if (n == 0) return;
     if (n > 16) error("ERRLOG_STATUS counts %d entries", n);
     for (int i = 0; i < n; ++i) {
-      uint32_t d = read_ok(reg::kErrlogData);
-      if (!(d >> 31)) error("error log entry 0x%08x without the valid bit", d);
-      reg::LogEntry e = reg::decode_log(d);
-      debug("log: %s port %d vc %d", ev_name(e.code), e.port, e.vc);
-      log.push_back(e);
+      take_log_entry(read_ok(reg::kErrlogData));
       write_ok(reg::kErrlogPop, 0);
     }
   }
+  log_hold_ = false;
   error("error log does not empty");
+}
+
+// ----------------------------------------------------------------------------
+// Error log service on the interrupt
+// ----------------------------------------------------------------------------
+// Reads ERRLOG_STATUS when irq is high, then takes that many entries without
+// holding up the test. The pop of an entry is issued once the read of its
+// data has been accepted, and the next data read once the pop has been
+// accepted, so that reads and pops overlap. A read accepted with or before a
+// write returns the value before it (interface section 7.1).
+void Harness::log_service(bool on) {
+  if (on == log_service_on_) return;
+  if (!on) {
+    log_hold_ = true;
+    run_until([&] { return log_state_ == LogState::kIdle; }, 2000, "the error log service");
+    log_hold_ = false;
+  }
+  log_service_on_ = on;
+  write_ok(reg::kIrqEnable, on ? 1u : 0u);
+}
+
+void Harness::log_service_step() {
+  auto answered = [&](std::shared_ptr<AxiOp>& op) {
+    if (!op || !op->done) return false;
+    if (op->resp != reg::kOkay)
+      error("axi: error log service access to 0x%04x answered %d", op->addr, op->resp);
+    return true;
+  };
+  auto accepted = [](const std::shared_ptr<AxiOp>& op) {
+    return !op || op->done || (op->addr_ok && (!op->write || op->data_ok));
+  };
+  switch (log_state_) {
+    case LogState::kIdle:
+      if (log_service_on_ && !log_hold_ && asen_.irq) {
+        log_status_ = axi.read(reg::kErrlogStatus);
+        log_state_ = LogState::kStatus;
+      }
+      break;
+
+    case LogState::kStatus:
+      if (!answered(log_status_)) break;
+      log_left_ = int(log_status_->rdata & 0xff);
+      note_log_lost(log_status_->rdata >> 16);
+      log_status_.reset();
+      if (log_left_ > 16) error("ERRLOG_STATUS counts %d entries", log_left_);
+      log_state_ = log_left_ > 0 ? LogState::kTake : LogState::kIdle;
+      break;
+
+    case LogState::kTake:
+      // data read, after the previous pop
+      if (!log_data_ && log_left_ > 0 && accepted(log_pop_)) {
+        log_data_ = axi.read(reg::kErrlogData);
+        log_popped_ = false;
+      }
+
+      // pop, after the data read
+      if (log_data_ && !log_popped_ && log_data_->addr_ok && !log_pop_) {
+        log_pop_ = axi.write(reg::kErrlogPop, 0);
+        log_popped_ = true;
+      }
+
+      if (log_data_ && log_popped_ && answered(log_data_)) {
+        take_log_entry(log_data_->rdata);
+        log_data_.reset();
+        --log_left_;
+      }
+      if (answered(log_pop_)) log_pop_.reset();
+      if (log_left_ == 0 && !log_data_ && !log_pop_) log_state_ = LogState::kIdle;
+      break;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Lost log entries from the counters
+// ----------------------------------------------------------------------------
+// The drop and error counters of each port, less the entries of that port in
+// the log, give the events that the log lost. Their sum must equal the lost
+// count of ERRLOG_STATUS unless that count has saturated.
+void Harness::account_lost_log(std::vector<int>& drops, std::vector<int>& errors) {
+  drops.assign(size_t(P), 0);
+  errors.assign(size_t(P), 0);
+  for (const reg::LogEntry& e : log) {
+    if (e.port >= P) continue;
+    if (ev_is_drop(e.code))
+      --drops[size_t(e.port)];
+    else
+      --errors[size_t(e.port)];
+  }
+  int64_t beyond = 0;
+  for (int p = 0; p < P; ++p) {
+    drops[size_t(p)] += int(read_ok(reg::port_reg(p, reg::kCntDrops)));
+    errors[size_t(p)] += int(read_ok(reg::port_reg(p, reg::kCntErrors)));
+    if (drops[size_t(p)] < 0 || errors[size_t(p)] < 0) {
+      error("port %d counts fewer drops or errors than the log holds (%d, %d beyond it)", p,
+            drops[size_t(p)], errors[size_t(p)]);
+      drops[size_t(p)] = std::max(drops[size_t(p)], 0);
+      errors[size_t(p)] = std::max(errors[size_t(p)], 0);
+    }
+    beyond += drops[size_t(p)] + errors[size_t(p)];
+  }
+  if (log_lost < 0xffff && beyond != int64_t(log_lost))
+    error("error log lost %u entries, but the counters hold %lld events beyond the log",
+          log_lost, (long long)beyond);
+  if (!(read_ok(reg::kIrqStatus) & 2)) error("IRQ_STATUS overflow bit clear after a lost entry");
+  info("error log lost %u entries, taken from the drop and error counters", log_lost);
 }
 
 void Harness::check_counters() {
@@ -459,8 +582,8 @@ void Harness::check_counters() {
         {reg::kCntPktsIn, sb.pkts_in[p], "CNT_PKTS_IN", true},
         {reg::kCntFlitsOut, sb.flits_out[p], "CNT_FLITS_OUT", check_out_counters},
         {reg::kCntPktsOut, sb.pkts_out[p], "CNT_PKTS_OUT", check_out_counters},
-        {reg::kCntDrops, uint64_t(drops[p]), "CNT_DROPS", !allow_log_loss},
-        {reg::kCntErrors, uint64_t(errors[p]), "CNT_ERRORS", !allow_log_loss},
+        {reg::kCntDrops, uint64_t(drops[p]), "CNT_DROPS", log_lost == 0},
+        {reg::kCntErrors, uint64_t(errors[p]), "CNT_ERRORS", log_lost == 0},
     };
     for (auto& x : c) {
       uint32_t v = read_ok(reg::port_reg(p, x.off));
@@ -491,7 +614,9 @@ int Harness::finish() {
   for (const reg::LogEntry& e : log) ++summary[{e.port, e.code}];
   for (auto& kv : summary)
     info("log: port %d %s x%d", kv.first.first, ev_name(kv.first.second), kv.second);
-  sb.finish(log);
+  std::vector<int> lost_drops, lost_errors;
+  if (log_lost > 0) account_lost_log(lost_drops, lost_errors);
+  sb.finish(log, lost_drops, lost_errors);
   check_counters();
 
   // credits on every up link: the sender holds its allocation, and the

@@ -45,10 +45,16 @@ class Harness {
   uint64_t last_progress = 0;
 
   // end-of-test options
+  // With allow_log_loss, entries lost to a full error log are taken from the
+  // drop and error counters at the end of the test.
   bool check_out_counters = true;
   bool allow_log_loss = false;
   std::vector<reg::LogEntry> log;
   uint32_t log_lost = 0;
+
+  // error log drained on the interrupt while the test runs
+  void log_service(bool on);
+  bool log_service_idle() const { return log_state_ == LogState::kIdle; }
 
   // clocking
   void step();
@@ -83,6 +89,7 @@ class Harness {
   // end of test
   bool drain(uint64_t limit = 200000);
   void read_log();
+  void account_lost_log(std::vector<int>& drops, std::vector<int>& errors);
   void check_counters();
   int finish();
   void probe_output(int out_port, int out_vc, const Header& h, int in_vc,
@@ -90,6 +97,19 @@ class Harness {
 
  private:
   void link_change(int port, bool up);
+  void note_log_lost(uint32_t lost);
+  void take_log_entry(uint32_t data);
+  void log_service_step();
+
+  enum class LogState { kIdle, kStatus, kTake };
+  bool log_service_on_ = false;
+  bool log_hold_ = false;
+  LogState log_state_ = LogState::kIdle;
+  std::shared_ptr<AxiOp> log_status_;
+  std::shared_ptr<AxiOp> log_data_;
+  std::shared_ptr<AxiOp> log_pop_;
+  bool log_popped_ = false;
+  int log_left_ = 0;
 
   std::unique_ptr<Dut> dut_;
   std::vector<PortDrive> drv_;

@@ -77,6 +77,7 @@ void Sender::core_reset() {
 bool Sender::can_start(int vc) const {
   if (active_[vc] || queue[vc].empty()) return false;
   const TxPacket& p = queue[vc].front();
+  if (hold && hold(p)) return false;
   if (p.force_pool >= 0) return true;
   int n = int(p.flits.size());
   return cnt_[vc] >= n || cnt_s_ >= n;

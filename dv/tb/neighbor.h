@@ -88,6 +88,8 @@ class Sender {
   uint64_t credits_received = 0;
   uint64_t flits_sent = 0;
   std::function<void(const TxPacket&)> on_head;
+  // the packet at the front of a VC waits while this returns true
+  std::function<bool(const TxPacket&)> hold;
 
   // congestion field on out_cr
   int cong_interval = 0x40;

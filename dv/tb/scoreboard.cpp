@@ -5,6 +5,7 @@
 
 #include <algorithm>
 #include <functional>
+#include <tuple>
 
 namespace tb {
 
@@ -479,29 +480,53 @@ void Scoreboard::report_outstanding(int limit) const {
   }
 }
 
-int Scoreboard::finish(const std::vector<reg::LogEntry>& log) {
+int Scoreboard::finish(const std::vector<reg::LogEntry>& log, const std::vector<int>& lost_drops,
+                       const std::vector<int>& lost_errors) {
   int before = g_errors;
-  std::vector<reg::LogEntry> seen = log;
-  auto take = [&](int code, int port, int vc) {
-    for (size_t i = 0; i < seen.size(); ++i) {
-      if (seen[i].code == code && seen[i].port == port && seen[i].vc == vc) {
-        seen.erase(seen.begin() + i);
-        return true;
-      }
+
+  // Events in classes of equal entries: one class per code, port and VC in
+  // the log, and one per port for the drops, and for the other errors, that
+  // the log lost and the counters hold.
+  struct Class {
+    reg::LogEntry ev;
+    bool lost;
+    bool drop;
+    int count;
+    std::vector<int> owners;
+  };
+  std::vector<Class> classes;
+  std::map<std::tuple<int, int, int>, int> logged;
+  std::map<std::pair<int, bool>, int> counted;
+  for (const reg::LogEntry& ev : log) {
+    auto key = std::make_tuple(ev.code, ev.port, ev.vc);
+    auto it = logged.find(key);
+    if (it == logged.end()) {
+      it = logged.emplace(key, int(classes.size())).first;
+      classes.push_back({ev, false, false, 0, {}});
     }
-    return false;
+    ++classes[size_t(it->second)].count;
+  }
+  for (int drop = 0; drop < 2; ++drop) {
+    const std::vector<int>& n = drop ? lost_drops : lost_errors;
+    for (size_t p = 0; p < n.size(); ++p) {
+      if (n[p] <= 0) continue;
+      counted[{int(p), drop != 0}] = int(classes.size());
+      classes.push_back({{kEvNone, int(p), 0}, true, drop != 0, n[p], {}});
+    }
+  }
+  auto fits = [&](int code, int port, int vc, std::vector<int>& c) {
+    auto it = logged.find(std::make_tuple(code, port, vc));
+    if (it != logged.end()) c.push_back(it->second);
+    auto jt = counted.find({port, ev_is_drop(code)});
+    if (jt != counted.end()) c.push_back(jt->second);
   };
 
-  // definite events
+  // definite events, then undelivered packets with the events that could
+  // explain them
   std::vector<reg::LogEntry> need = extra_events_;
   need.insert(need.end(), shape_events_.begin(), shape_events_.end());
   for (const auto& kv : pending_)
     for (const reg::LogEntry& ev : kv.second.events) need.push_back(ev);
-  for (const reg::LogEntry& ev : need)
-    if (!take(ev.code, ev.port, ev.vc))
-      error("missing log event %s port %d vc %d", ev_name(ev.code), ev.port, ev.vc);
-
-  // undelivered packets against the remaining events, as a bipartite matching
   std::vector<const Expect*> left;
   for (const auto& kv : pending_) {
     const Expect* e = &kv.second;
@@ -514,42 +539,67 @@ int Scoreboard::finish(const std::vector<reg::LogEntry>& log) {
   }
   std::sort(left.begin(), left.end(),
             [](const Expect* a, const Expect* b) { return a->id < b->id; });
-  std::vector<std::vector<int>> cand(left.size());
+
+  std::vector<std::vector<int>> cand(need.size() + left.size());
+  for (size_t i = 0; i < need.size(); ++i) fits(need[i].code, need[i].port, need[i].vc, cand[i]);
   for (size_t i = 0; i < left.size(); ++i) {
     const Expect* e = left[i];
     for (const Alt& a : e->alts) {
       if (a.deliver) continue;
       if (e->rx_state == kRxCut && a.code != kEpochDiscard) continue;
-      for (size_t j = 0; j < seen.size(); ++j)
-        if (seen[j].code == a.code && seen[j].port == a.ev_port && seen[j].vc == a.ev_vc)
-          cand[i].push_back(int(j));
+      fits(a.code, a.ev_port, a.ev_vc, cand[need.size() + i]);
     }
   }
-  std::vector<int> owner(seen.size(), -1);
-  std::function<bool(int, std::vector<char>&)> augment = [&](int i, std::vector<char>& used) {
-    for (int j : cand[size_t(i)]) {
-      if (used[size_t(j)]) continue;
-      used[size_t(j)] = 1;
-      if (owner[size_t(j)] < 0 || augment(owner[size_t(j)], used)) {
-        owner[size_t(j)] = i;
+
+  // bipartite matching with a capacity per class
+  std::function<bool(int, std::vector<char>&)> augment = [&](int i, std::vector<char>& seen) {
+    for (int c : cand[size_t(i)]) {
+      Class& k = classes[size_t(c)];
+      if (int(k.owners.size()) < k.count) {
+        k.owners.push_back(i);
         return true;
+      }
+    }
+    for (int c : cand[size_t(i)]) {
+      if (seen[size_t(c)]) continue;
+      seen[size_t(c)] = 1;
+      Class& k = classes[size_t(c)];
+      for (size_t m = 0; m < k.owners.size(); ++m) {
+        int other = k.owners[m];
+        k.owners[m] = i;
+        if (augment(other, seen)) return true;
+        k.owners[m] = other;
       }
     }
     return false;
   };
-  for (size_t i = 0; i < left.size(); ++i) {
-    std::vector<char> used(seen.size(), 0);
-    if (!augment(int(i), used))
-      error("%s was not delivered and no log event explains it; expected%s%s",
-            pkt_str(*left[i]).c_str(), alts_str(*left[i]).c_str(),
-            left[i]->rx_state == kRxCut ? " (cut at output link down)" : "");
+  const char* by_counter = counted.empty() ? "" : " or counter";
+  for (size_t i = 0; i < cand.size(); ++i) {
+    std::vector<char> seen(classes.size(), 0);
+    if (augment(int(i), seen)) continue;
+    if (i < need.size()) {
+      error("missing log event %s port %d vc %d", ev_name(need[i].code), need[i].port,
+            need[i].vc);
+    } else {
+      const Expect* e = left[i - need.size()];
+      error("%s was not delivered and no log event%s explains it; expected%s%s",
+            pkt_str(*e).c_str(), by_counter, alts_str(*e).c_str(),
+            e->rx_state == kRxCut ? " (cut at output link down)" : "");
+    }
   }
-  std::vector<reg::LogEntry> rest;
-  for (size_t j = 0; j < seen.size(); ++j)
-    if (owner[j] < 0) rest.push_back(seen[j]);
-  seen = rest;
-  for (const reg::LogEntry& ev : seen)
-    error("unexpected log event %s port %d vc %d", ev_name(ev.code), ev.port, ev.vc);
+
+  // events that nothing explains
+  for (const Class& k : classes) {
+    int n = k.count - int(k.owners.size());
+    if (n <= 0) continue;
+    if (k.lost) {
+      error("port %d counts %d %s beyond the log that no packet or event explains", k.ev.port, n,
+            k.drop ? "drops" : "errors");
+      continue;
+    }
+    for (int m = 0; m < n; ++m)
+      error("unexpected log event %s port %d vc %d", ev_name(k.ev.code), k.ev.port, k.ev.vc);
+  }
   return g_errors - before;
 }
 

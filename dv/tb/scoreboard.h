@@ -117,8 +117,10 @@ class Scoreboard {
   int outstanding_must() const;
   int outstanding_any() const;
   void report_outstanding(int limit) const;
-  // Matches the log against the packets; returns errors found.
-  int finish(const std::vector<reg::LogEntry>& log);
+  // Matches the log against the packets; returns errors found. Events that
+  // the log lost are given per port as counts of drops and of other errors.
+  int finish(const std::vector<reg::LogEntry>& log, const std::vector<int>& lost_drops = {},
+             const std::vector<int>& lost_errors = {});
 
   // statistics
   uint64_t flits_in[64] = {};
