@@ -4,6 +4,7 @@
 #include "test_lib.h"
 
 #include <algorithm>
+#include <set>
 
 namespace tb {
 
@@ -243,6 +244,54 @@ void send_batched(Harness& h, std::vector<Planned>& list, int max_drops) {
     h.drain();
     h.read_log();
   }
+}
+
+// ----------------------------------------------------------------------------
+// All inputs at once, drops paced by the error log
+// ----------------------------------------------------------------------------
+// A packet that may be dropped waits at the front of its VC while the entries
+// that could be in the log, counted from the heads sent of such packets less
+// those delivered and the entries read, leave no room for its own. The
+// interrupt service then reads every event, and the log never overflows.
+void send_paced(Harness& h, std::vector<Planned>& list) {
+  constexpr int kLogEntries = 16;
+  std::set<uint32_t> may_drop_ids;
+  for (const Planned& x : list)
+    if (x.drop) may_drop_ids.insert(x.pkt.id);
+  int64_t started = 0;
+  int64_t delivered = 0;
+  size_t log_base = h.log.size();
+  auto in_log = [&] { return started - delivered - int64_t(h.log.size() - log_base); };
+
+  auto tail_hook = h.sb.on_tail_out;
+  h.sb.on_tail_out = [&](const Expect& e, int port) {
+    if (may_drop_ids.count(e.id)) ++delivered;
+    if (tail_hook) tail_hook(e, port);
+  };
+  std::vector<std::function<void(const TxPacket&)>> head_hooks;
+  for (Sender& t : h.tx) {
+    head_hooks.push_back(t.on_head);
+    auto chained = t.on_head;
+    t.on_head = [&, chained](const TxPacket& p) {
+      if (may_drop_ids.count(p.id)) ++started;
+      if (chained) chained(p);
+    };
+    t.hold = [&](const TxPacket& p) {
+      return may_drop_ids.count(p.id) && in_log() >= kLogEntries - 1;
+    };
+  }
+
+  h.log_service(true);
+  for (Planned& x : list) h.send(x.port, std::move(x.pkt));
+  h.drain();
+  h.log_service(false);
+  h.read_log();
+
+  for (size_t p = 0; p < h.tx.size(); ++p) {
+    h.tx[p].on_head = head_hooks[p];
+    h.tx[p].hold = nullptr;
+  }
+  h.sb.on_tail_out = tail_hook;
 }
 
 // ----------------------------------------------------------------------------

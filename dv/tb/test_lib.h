@@ -68,6 +68,7 @@ TxPacket packet_on(Harness& h, int in_port, const Route& r, int cls, int length)
 RouteResult predict(Harness& h, int in_port, const TxPacket& p);
 bool may_drop(Harness& h, int in_port, const TxPacket& p);
 void send_batched(Harness& h, std::vector<Planned>& list, int max_drops);
+void send_paced(Harness& h, std::vector<Planned>& list);
 void random_traffic(Harness& h, const TrafficOpts& o);
 void probe_outputs(Harness& h, const std::vector<int>& outs);
 TxPacket eject_packet(Harness& h, int in_port, int out_port, int cls, int length);

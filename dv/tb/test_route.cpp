@@ -10,19 +10,44 @@ namespace tb {
 static const std::vector<int> kMixedRoles = {kEndpoint, kLocal, kGlobal, kLocal};
 
 // ----------------------------------------------------------------------------
-// Smoke: one packet per input and output through ejection
+// Smoke: one packet per input and output through ejection, then a burst of
+// unroutable packets
 // ----------------------------------------------------------------------------
 void test_smoke(Harness& h) {
   config_switch(h, std::vector<int>(1, kEndpoint));
+  // At 64 ports the special endpoint entries are the only ones left for
+  // outputs 62 and 63, and the test does not use them as special.
+  for (Bank& k : h.cfg.bank)
+    for (int e = kEpSpecial; e < h.P; ++e) k.ep[e] = {uint8_t(e), true, true};
   set_neighbor_delays(h);
   h.start();
+
+  // Each input ends with two heads for other groups, whose ports are all
+  // endpoints, so they are dropped together. From 16 ports on, this is more
+  // than the error log holds, and the drop counters account for the rest.
+  h.allow_log_loss = true;
   for (int i = 0; i < h.P; ++i) {
     for (int o = 0; o < h.P; ++o) {
       Header hd;
-      head_for(h, o, kEjection, false, false, hd);
+      hd.dst_group = h.cfg.my_group;
+      hd.dst_switch = h.cfg.my_switch;
+      hd.dst_endpoint = uint32_t(o);
       hd = fill_source(h, hd, i);
       hd.length = uint32_t((i + o) % 9);
       h.send(i, h.make_packet(hd, 0));
+    }
+    for (int k = 1; k <= 2; ++k) {
+      Header hd;
+      hd.dst_group = (h.cfg.my_group + uint32_t(i + k)) % h.cfg.group_count;
+      if (hd.dst_group == h.cfg.my_group) hd.dst_group = (hd.dst_group + 1) % h.cfg.group_count;
+      hd.dst_switch = uint32_t(k);
+      hd.dst_endpoint = uint32_t(i);
+      hd.ordered = 1;
+      hd = fill_source(h, hd, i);
+      hd.length = uint32_t(k);
+      TxPacket p = h.make_packet(hd, 0);
+      if (predict(h, i, p).code != kUnroutable) error("testbench: smoke drop head routes");
+      h.send(i, std::move(p));
     }
   }
   h.finish();
@@ -124,7 +149,7 @@ void test_directed(Harness& h) {
     plan_pairs(h, plan, ins, outs);
     for (size_t k = plan.size(); k > 1; --k)
       std::swap(plan[k - 1], plan[size_t(h.rng.range(0, int(k) - 1))]);
-    send_batched(h, plan, 15);
+    send_paced(h, plan);
   }
   h.finish();
 }
