@@ -394,11 +394,13 @@ bool Harness::drain(uint64_t limit) {
   int quiet = 0;
   bool ok = run_until(
       [&] {
-        bool busy = sb.outstanding_must() > 0;
+        // the scoreboard walks every packet it holds, so it is asked last
+        bool busy = false;
         for (int p = 0; p < P && !busy; ++p) {
           if (!tx[p].idle()) busy = true;
           if (link[p].core_up && (!tx[p].credits_home() || !rx[p].quiet())) busy = true;
         }
+        if (!busy) busy = sb.outstanding_must() > 0;
         quiet = busy ? 0 : quiet + 1;
         return quiet >= 64;
       },
@@ -501,6 +503,13 @@ void Harness::log_service_step() {
       break;
 
     case LogState::kTake:
+      if (answered(log_pop_)) log_pop_.reset();
+      if (log_data_ && log_popped_ && answered(log_data_)) {
+        take_log_entry(log_data_->rdata);
+        log_data_.reset();
+        --log_left_;
+      }
+
       // data read, after the previous pop
       if (!log_data_ && log_left_ > 0 && accepted(log_pop_)) {
         log_data_ = axi.read(reg::kErrlogData);
@@ -512,13 +521,6 @@ void Harness::log_service_step() {
         log_pop_ = axi.write(reg::kErrlogPop, 0);
         log_popped_ = true;
       }
-
-      if (log_data_ && log_popped_ && answered(log_data_)) {
-        take_log_entry(log_data_->rdata);
-        log_data_.reset();
-        --log_left_;
-      }
-      if (answered(log_pop_)) log_pop_.reset();
       if (log_left_ == 0 && !log_data_ && !log_pop_) log_state_ = LogState::kIdle;
       break;
   }
