@@ -106,14 +106,26 @@ listed, with reasons, in dv/known_failures.txt. The list holds, in this order:
   `make lint` and `make elab`,
 - the unit testbenches of mr_rx (with the route pipeline), mr_ibuf, mr_tile,
   mr_col (with mr_tx) and mr_csr, and the reference model self-test,
-- the full-size smoke test, smoke, random and the late-input hot spot at
-  TILE_DIM 4, and the top-level tests at TILE_DIM 2.
+- the full-size smoke test, directed, smoke, random and the late-input hot
+  spot at TILE_DIM 4, and the top-level tests at TILE_DIM 2.
 
-The directed test covers every input and output pair at TILE_DIM 2. At full
-size it sends every phase and level between six inputs and six outputs drawn
-at random in each of its five role layouts (`bash dv/tb/run.sh 8 directed 1`),
-but it is not in the list (see the known issues). The full-size smoke test
-sends one packet from every input to every output.
+The directed test sends every phase and level from every input to every
+output at TILE_DIM 2 and 4, and between six inputs and six outputs drawn at
+random at full size, in each of its five role layouts. All inputs send at
+once. A packet that may be dropped waits at the front of its VC while the
+error log might have no room for its event, and the testbench reads the log
+on the interrupt while the traffic runs, so every drop is matched to its own
+entry. Most of its packets are dropped, and reading an entry takes a data
+read and a pop, so the log sets the pace of the test.
+
+The smoke test sends one packet from every input to every output, then two
+unroutable heads from every input. From TILE_DIM 4 on, this burst overflows
+the error log, and the testbench takes the lost entries from the drop and
+error counters. The drop and error counters of each port, less its entries in
+the log, must add up to the lost count of ERRLOG_STATUS. The scoreboard
+matches every packet that was not delivered to a logged event or to a drop
+that the counters hold beyond the log, and fails on a packet that neither
+explains.
 
 scripts/run_tests.sh runs JOBS entries at once (4 by default, which fits the
 24 GB and 8 cores of the development machine) and starts them in list order,
@@ -130,9 +142,23 @@ check), and top8-smoke, which is now a known failure, with top2-bank-swap as
 a listed known failure. top8-directed was still running when it was taken out
 of the list. The full-size build took 51 minutes, and coverage and mutants
 45 and 42 minutes beside it. The list has not been run again since the four
-mutant rows were moved and the two full-size entries changed. `make model` runs the Murphi models with rumur,
-`make synth` the unit synthesis and `make pnr` the unit layout below. None of
-them is part of CI.
+mutant rows were moved and the two full-size entries changed.
+
+The 128 packets of that top8-smoke run that were not delivered were rightly
+dropped. At 64 ports the endpoint table of the test had no entry for outputs
+62 and 63, so their packets left the testbench with an empty head (group 0)
+and were unroutable by doc/interface.rst section 5.3, because every port was
+an endpoint. The 16 entries that the log kept were UNROUTABLE for the right
+ports and VC. The test now points the two special endpoint entries at those
+outputs and sends its unroutable heads on purpose, and the testbench takes
+the lost entries from the counters. With this testbench, compiled against the
+full-size model of that run (its RTL is that of this release), top8-smoke
+passed with seed 1 in 6,838 cycles, 9.7 minutes of CPU time, with 112 entries
+lost and taken from the counters. The top-level tests at TILE_DIM 2 and 4
+were run again and pass, except top2-bank-swap, which fails as before.
+
+`make model` runs the Murphi models with rumur, `make synth` the unit
+synthesis and `make pnr` the unit layout below. None of them is part of CI.
 
 The checkers in rtl/chk keep the history of every per-port or per-VC
 property in their own flops. Verilator 5.052 keeps one history per module for
@@ -444,8 +470,7 @@ and in dv/known_failures.txt.
 | One mutant waived | M24 of dv/mutants.tsv is waived, with its reason in dv/mutants_waived.txt. It would need the route pipeline and mr_ibuf in one proof. M04, also waived before, left the table when the four-request window removed its line. |
 | Ordered flows across a bank swap | top2-bank-swap fails with seed 1 and is in dv/known_failures.txt. Around the third swap, the old bank routes an ordered packet of input 0 (packet 1846) to output 0, the new bank routes a later packet of its flow (packet 1848) to output 1, and packet 1848 leaves first. This breaks the rule that ordered packets leave in order for each source and destination pair. No part of the design keeps an ordered flow in order once a swap moves its destination to another output, and doc/interface.rst section 10 assumes that ordered packets take one path. Over seeds 1 to 40 the test fails with seeds 1, 11, 12, 16, 24, 29 and 40, and with packet ages taken from window entry it failed with seeds 7, 11, 20, 27 and 40, always in the same way. A fix must hold the first ordered packet that the new bank routes until every ordered packet that the input routed with the old bank has left its output, and has not been designed yet. |
 | Hierarchical blocks change a cycle count | With mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric verilated as hierarchical blocks, top2-random seed 1 passed in 12,359 cycles instead of the 12,460 of a flat build, of the earlier build and of the build with the tile and the RAM wrapper as blocks. The cycle count does not depend on the random initial values. The four units stay flat in the testbench build until the cause is known. |
-| Full-size smoke test | top8-smoke fails and is in dv/known_failures.txt. 128 of its 4,096 packets, which the reference model expects to be dropped as unroutable, are not delivered, and the error log overflows in the burst (112 entries lost), so the scoreboard cannot match them to log events. Whether the drops themselves are right has not been traced, so the fault may lie in the test's use of the log or in the RTL. |
-| Missing tests | top8-directed (six by six pairs in each role layout at full size) is not in the test list. It did not finish within 8 minutes in its first run, and after the 51-minute full-size build its run time, up to its 3,600 s limit, would bring CI near its 120-minute limit. top4-directed, which covers every input and output pair at TILE_DIM 4, is not in the list either, because it had not finished after 21 minutes of CPU time. The late-input hot spot at full size (make perf-hotspot-late) has not been run. |
+| Missing tests | top4-directed is in the test list. It passed with seed 1 in 92,552 cycles, 10.5 minutes of CPU time (27 minutes of wall time on the loaded machine), against a target of 5 minutes. Before all inputs sent at once, it had not finished after 21 minutes of CPU time. 15,226 of its 20,594 packets are dropped, and the testbench reads each of their entries from the error log in about five cycles (a data read and a pop, which must follow each other), so the log sets a floor of about 70,000 cycles and the target cannot be met by the testbench alone. top8-directed is not in the test list. It has not been run to completion at full size with this testbench (one run was stopped after 5 minutes of CPU time to free the machine). From its cycles per dropped packet at TILE_DIM 2 and 4 it should take about 20,000 cycles, which is 16 to 29 minutes at the 21 and 12 cycles per second that top8-smoke ran at in CI and in its last run, so it is likely to miss its 15-minute target for the same reason. The late-input hot spot at full size (make perf-hotspot-late) has not been run. |
 | Layout incomplete | make pnr routes only the units under 40,000 cells, and not all of them have been run (see Layout). The units above that size, the top level and a top-level test on the synthesized netlist are not set up. |
 
 ## Layout
