@@ -18,9 +18,9 @@ ELAB_DIMS  ?= 2
 # so every unit is elaborated alone at full size.
 ELAB_UNITS ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile mr_col mr_tx mr_cong mr_csr
 SYN_UNITS  ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile_slots mr_tile_switch mr_col mr_tx mr_cong mr_csr
-# Units past 40,000 cells at full size need a reduced size before the flow
-# can take them, and scripts/pnr.sh fails them until one is set up.
-PNR_UNITS  ?= mr_vcsel mr_adapt mr_tx mr_rx mr_route mr_cong mr_ibuf mr_tile_slots mr_tile_switch mr_col mr_csr
+# scripts/pnr.sh places mr_csr, mr_tile_slots, mr_col and mr_tile_switch at
+# TILE_DIM 2, and mr_ibuf as its own units.
+PNR_UNITS  ?= mr_vcsel mr_adapt mr_tx mr_rx mr_route mr_cong mr_ibuf mr_csr mr_tile_slots mr_col mr_tile_switch
 PNR_GATE   ?= mr_tx
 TEST_LIST  ?= dv/tests.txt
 KNOWN_LIST ?= dv/known_failures.txt

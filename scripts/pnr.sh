@@ -11,15 +11,28 @@ export TMPDIR=/tmp
 
 out=build/pnr
 flow=(make -f "${FLOW_HOME:-}/Makefile" DESIGN_CONFIG=syn/pnr.mk)
-units=("$@")
-((${#units[@]} > 0)) || units=(mr_vcsel mr_adapt mr_tx mr_rx mr_route mr_cong)
 mkdir -p "$out"
 status=0
 start_all=$SECONDS
 
-# Units past 40,000 cells at full size go through the flow only at a reduced
-# size, which is not set up yet.
-large_units=" mr_ibuf mr_tile_slots mr_tile_switch mr_col mr_csr "
+# Units past 40,000 cells at full size are placed at TILE_DIM 2 when they
+# shrink with it. mr_ibuf holds one port at every size, so its own units are
+# placed one by one instead.
+reduced_dim=2
+reduced_units=" mr_tile_slots mr_tile_switch mr_col mr_csr "
+ibuf_units=(mr_ibuf_room mr_ibuf_dispatch mr_ibuf_free mr_ibuf_route mr_ibuf_store mr_ibuf_window)
+
+requested=("$@")
+((${#requested[@]} > 0)) ||
+  requested=(mr_vcsel mr_adapt mr_tx mr_rx mr_route mr_cong mr_ibuf mr_csr mr_tile_slots mr_col mr_tile_switch)
+units=()
+for unit in "${requested[@]}"; do
+  if [[ $unit == mr_ibuf ]]; then
+    units+=("${ibuf_units[@]}")
+  else
+    units+=("$unit")
+  fi
+done
 
 # ----------------------------------------------------------------------------
 # Tools
@@ -38,26 +51,30 @@ done
 # ----------------------------------------------------------------------------
 # Units
 # ----------------------------------------------------------------------------
-printf '%-5s %-10s %9s %4s %9s %9s %7s %10s %6s %7s %8s\n' \
+printf '%-5s %-16s %9s %4s %9s %9s %7s %10s %6s %7s %8s\n' \
   "" unit unrouted drc "setup WC" "hold BC" cells "area um2" "util" "time" "memory"
 
 for unit in "${units[@]}"; do
-  if [[ $large_units == *" $unit "* ]]; then
-    echo "FAIL  $unit  past 40,000 cells, no reduced size is set up"
-    status=1
-    continue
+  # size
+  variant=base
+  label=$unit
+  size=()
+  if [[ $reduced_units == *" $unit "* ]]; then
+    variant=td$reduced_dim
+    label=$unit/$variant
+    size=(PNR_TILE_DIM=$reduced_dim)
   fi
 
-  log=$out/$unit.flow.log
-  check_log=$out/$unit.check.log
-  reports=$out/reports/asap7/$unit/base
-  logs=$out/logs/asap7/$unit/base
+  log=$out/$unit.$variant.flow.log
+  check_log=$out/$unit.$variant.check.log
+  reports=$out/reports/asap7/$unit/$variant
+  logs=$out/logs/asap7/$unit/$variant
   start=$SECONDS
 
   # flow
-  "${flow[@]}" UNIT="$unit" clean_all >/dev/null 2>&1
-  if ! "${flow[@]}" UNIT="$unit" finish >"$log" 2>&1; then
-    echo "FAIL  $unit  flow stopped after $(((SECONDS - start) / 60)) min ($log)"
+  "${flow[@]}" UNIT="$unit" "${size[@]}" clean_all >/dev/null 2>&1
+  if ! "${flow[@]}" UNIT="$unit" "${size[@]}" finish >"$log" 2>&1; then
+    echo "FAIL  $label  flow stopped after $(((SECONDS - start) / 60)) min ($log)"
     grep -E -m 5 '\[ERROR|^Error|error:' "$log" | sed 's/^/      /'
     status=1
     continue
@@ -66,7 +83,7 @@ for unit in "${units[@]}"; do
   memory=$(grep -ho 'Peak memory: [0-9]*KB' "$logs"/*.log | tr -dc '0-9\n' | sort -n | tail -n 1)
 
   # checks on the routed design
-  "${flow[@]}" UNIT="$unit" RUN_SCRIPT=syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check run >"$check_log" 2>&1
+  "${flow[@]}" UNIT="$unit" "${size[@]}" RUN_SCRIPT=syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check run >"$check_log" 2>&1
 
   # figures
   field() { sed -n "s/^pnr $1 //p" "$check_log" | tail -n 1; }
@@ -110,8 +127,8 @@ for unit in "${units[@]}"; do
     note="  (setup $setup / $setup_fast ps, hold $hold_slow / $hold ps at WC / BC, $check_log)"
   fi
   [[ $verdict == ok ]] || status=1
-  printf '%-5s %-10s %9s %4s %9s %9s %7s %10s %5s%% %4d min %5.1f GB%s\n' \
-    "$verdict" "$unit" "${unrouted:-?}" "${drc:-?}" "${setup:-?}" "${hold:-?}" "${cells:-?}" \
+  printf '%-5s %-16s %9s %4s %9s %9s %7s %10s %5s%% %4d min %5.1f GB%s\n' \
+    "$verdict" "$label" "${unrouted:-?}" "${drc:-?}" "${setup:-?}" "${hold:-?}" "${cells:-?}" \
     "${area:-?}" "${util:-?}" $(((time + 30) / 60)) "$(awk -v k="${memory:-0}" 'BEGIN { print k / 1048576 }')" "$note"
   if [[ $verdict == FAIL && -n $setup ]]; then
     for section in setup_path hold_path; do

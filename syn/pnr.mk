@@ -6,8 +6,20 @@ include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 export WORK_HOME = $(REPO_DIR)/build/pnr
 
-# Eight jobs share the machine, so the flow keeps to four threads.
-export NUM_CORES = 4
+# Eight jobs share the machine, so the flow keeps to four threads unless
+# PNR_CORES asks for fewer.
+PNR_CORES ?= 4
+export NUM_CORES = $(PNR_CORES)
+
+# ----------------------------------------------------------------------------
+# Reduced size
+# ----------------------------------------------------------------------------
+# PNR_TILE_DIM builds the unit with fewer tiles, in its own flow variant so
+# that the full-size results stay apart.
+ifneq ($(PNR_TILE_DIM),)
+  export VERILOG_DEFINES += -D MR_TILE_DIM=$(PNR_TILE_DIM)
+  export FLOW_VARIANT     = td$(PNR_TILE_DIM)
+endif
 
 # ----------------------------------------------------------------------------
 # Floorplan and placement
