@@ -446,18 +446,28 @@ and in dv/known_failures.txt.
 | Hierarchical blocks change a cycle count | With mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric verilated as hierarchical blocks, top2-random seed 1 passed in 12,359 cycles instead of the 12,460 of a flat build, of the earlier build and of the build with the tile and the RAM wrapper as blocks. The cycle count does not depend on the random initial values. The four units stay flat in the testbench build until the cause is known. |
 | Full-size smoke test | top8-smoke fails and is in dv/known_failures.txt. 128 of its 4,096 packets, which the reference model expects to be dropped as unroutable, are not delivered, and the error log overflows in the burst (112 entries lost), so the scoreboard cannot match them to log events. Whether the drops themselves are right has not been traced, so the fault may lie in the test's use of the log or in the RTL. |
 | Missing tests | top8-directed (six by six pairs in each role layout at full size) is not in the test list. It did not finish within 8 minutes in its first run, and after the 51-minute full-size build its run time, up to its 3,600 s limit, would bring CI near its 120-minute limit. top4-directed, which covers every input and output pair at TILE_DIM 4, is not in the list either, because it had not finished after 21 minutes of CPU time. The late-input hot spot at full size (make perf-hotspot-late) has not been run. |
-| Layout incomplete | make pnr routes only the units under 40,000 cells, and not all of them have been run (see Layout). The units above that size, the top level and a top-level test on the synthesized netlist are not set up. |
+| Layout incomplete | make pnr takes every unit, the four that grow with TILE_DIM at TILE_DIM 2 and mr_ibuf as its six units, but only mr_vcsel, mr_adapt, mr_tx, mr_rx and mr_ibuf_room have been routed (see Layout). mr_route was stopped in detailed routing, mr_ibuf_dispatch stops in hold repair at the boundary of rd_data, and mr_cong, four units of mr_ibuf and every unit at TILE_DIM 2 have not been run. mr_col and mr_tile_switch are likely to stay past 40,000 cells at TILE_DIM 2. The top level and a top-level test on the synthesized netlist are not set up. |
 
 ## Layout
 
-`make pnr` takes each unit of fewer than 40,000 cells alone at full size
-(TILE_DIM 8) through the stock OpenROAD flow on ASAP7, from synthesis to a
-routed and filled block with parasitics extracted by OpenRCX. scripts/pnr.sh
-runs the units one after another. syn/pnr.mk reads syn/config.mk and
-syn/mr_unit.sdc as they are and adds the settings that every unit shares for
-floorplan, placement and timing repair: a core utilization of 40 %, a
-placement density 0.20 above the flow's lower bound, repair of every failing
-endpoint, a hold margin of 20 ps and four threads.
+`make pnr` takes each unit through the stock OpenROAD flow on ASAP7, from
+synthesis to a routed and filled block with parasitics extracted by OpenRCX.
+Units of fewer than 40,000 cells at full size are taken whole at TILE_DIM 8.
+mr_csr, mr_tile_slots, mr_col and mr_tile_switch grow with TILE_DIM and are
+taken at TILE_DIM 2, with MR_TILE_DIM added to the Verilog defines and the
+results kept in a flow variant of their own (td2). mr_ibuf holds the buffer,
+free list, descriptors and window of one port at every size, so it is taken
+as its six units (mr_ibuf_room, mr_ibuf_dispatch, mr_ibuf_free,
+mr_ibuf_route, mr_ibuf_store and mr_ibuf_window), each at full size. Slang
+turns their interface, structure and array ports into plain ports, as for
+the other units. scripts/pnr.sh runs the units one after another and chooses
+the size of each, and a list of units can be given in PNR_UNITS (for example
+`make pnr PNR_UNITS=mr_tx`, or mr_ibuf for its six units). syn/pnr.mk reads
+syn/config.mk and syn/mr_unit.sdc as they are and adds the settings that
+every unit shares for floorplan, placement and timing repair: a core
+utilization of 40 %, a placement density 0.20 above the flow's lower bound,
+repair of every failing endpoint, a hold margin of 20 ps and four threads
+(PNR_CORES sets fewer).
 
 syn/pnr_check.tcl reads each routed block with its extracted parasitics at
 the slow (WC) and fast (BC) corners, with the clock propagated. A unit passes
@@ -476,42 +486,65 @@ the congestion metric. It then raises the link and checks one credit message
 in each direction. The payload outputs (out_data, out_vc, out_head, out_tail,
 out_err and out_pool) come from a register without reset and are not checked.
 
-The results of the last run are listed below. Setup slack is taken at WC and
-hold slack at BC, both against the 425 MHz clock (2,353 ps). Cells and area
-count logic cells, buffers and macros, without fill, decap and tap cells.
-Time is the wall time of the flow and memory the peak resident memory of its
-largest step, on the 8-core development machine shared with seven other
-jobs.
+The results of the last run of each unit are listed below. Setup slack is
+taken at WC and hold slack at BC, both against the 425 MHz clock (2,353 ps).
+Cells and area count logic cells, buffers and macros, without fill, decap and
+tap cells. Time is the wall time of the flow and memory the peak resident
+memory of its largest step, on the 8-core development machine shared with
+seven other jobs. mr_vcsel, mr_adapt, mr_tx and mr_rx ran with four threads,
+and mr_ibuf_room with two while the machine carried a load of about 25
+runnable jobs.
 
-| Unit | Cells | Area (um2) | Utilization | Unrouted nets | DRC | Setup slack WC (ps) | Hold slack BC (ps) | Time | Peak memory |
-|---|---|---|---|---|---|---|---|---|---|
-| mr_vcsel | 1,003 | 103.4 | 47.9 % | 0 | 0 | 924.3 | 35.9 | 10 min | 1.6 GB |
-| mr_adapt | 6,365 | 653.7 | 43.0 % | 0 | 0 | 423.6 | 35.3 | 29 min | 3.0 GB |
-| mr_tx | 5,334 | 632.0 | 49.4 % | 0 | 0 | 185.5 | 39.5 | 43 min | 2.7 GB |
-| mr_rx | 10,472 | 1,354.4 | 45.4 % | 0 | 0 | 313.3 | 41.7 | 34 min | 3.9 GB |
+| Unit | Size | Cells | Area (um2) | Utilization | Unrouted nets | DRC | Setup slack WC (ps) | Hold slack BC (ps) | Time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|
+| mr_vcsel | full | 1,003 | 103.4 | 47.9 % | 0 | 0 | 924.3 | 35.9 | 10 min | 1.6 GB |
+| mr_adapt | full | 6,365 | 653.7 | 43.0 % | 0 | 0 | 423.6 | 35.3 | 29 min | 3.0 GB |
+| mr_tx | full | 5,334 | 632.0 | 49.4 % | 0 | 0 | 185.5 | 39.5 | 43 min | 2.7 GB |
+| mr_rx | full | 10,472 | 1,354.4 | 45.4 % | 0 | 0 | 313.3 | 41.7 | 34 min | 3.9 GB |
+| mr_ibuf_room | full | 1,681 | 207.5 | 40.9 % | 0 | 0 | 239.1 | 42.0 | 15 min | 1.6 GB |
 
 Every routed unit also had positive hold slack at WC and setup slack at BC.
 The slowest path of mr_tx runs from crret.port_up to out.ready, a crossing
-port whose output budget is half the period. mr_vcsel was run through the
-same flow and check by hand, before scripts/pnr.sh took over. The routed
-mr_tx netlist passed the gate-level test in 43 cycles. A copy of the
+port whose output budget is half the period, and that of mr_ibuf_room from
+refund_flits to room_next, through the unit with no flop. mr_vcsel was run
+through the same flow and check by hand, before scripts/pnr.sh took over. The
+routed mr_tx netlist passed the gate-level test in 43 cycles. A copy of the
 testbench with rst_n held high and the link up from the start failed it,
 with the credit counters, the event output and the metric unknown.
 
-mr_route and mr_cong have not been run yet. From the run times above, mr_route
-(11,421 cells and 8 macros after synthesis) should take about 40 minutes and
-mr_cong (36,880 cells) about two hours.
+mr_route was run with two threads and stopped in detailed routing, so it
+has no result. Synthesis, floorplan, placement, clock tree and global routing took
+21 minutes and gave 3,876 um2 at 42 % utilization with no routing overflow,
+and a setup slack of 365.7 ps and a hold slack of 34.0 ps at WC on estimated
+wires. The detailed router ended its first pass after 33 minutes with 2,806
+violations at a peak of 5.2 GB, and was stopped 13 minutes into its second,
+so a full run on the loaded machine takes well over an hour.
 
-The units past 40,000 cells (mr_ibuf, mr_tile_slots, mr_tile_switch, mr_col
-and mr_csr) have not been taken through the flow, and scripts/pnr.sh fails
-them until a reduced size is set up, so make pnr fails as well. A list of
-units can be given in PNR_UNITS (for example `make pnr PNR_UNITS=mr_tx`).
-mr_tile_slots, mr_tile_switch, mr_col and mr_csr grow with TILE_DIM and can be
-run at TILE_DIM 2 or 4 by adding MR_TILE_DIM to VERILOG_DEFINES in a second
-flow variant of syn/pnr.mk. mr_ibuf does not shrink with TILE_DIM, because its
-buffer, free list, descriptors and window belong to one port. It must be run
-unit by unit (mr_ibuf_store, mr_ibuf_free, mr_ibuf_window, mr_ibuf_dispatch
-and mr_ibuf_route) with the same SDC, or whole on a machine with more memory
-than the 24 GB that the development machine shares. The top level has not been
-taken through the flow at any size, and no top-level test has been run on the
+mr_ibuf_dispatch (1,719 cells after synthesis) stopped in clock tree
+synthesis after 3 minutes. Hold repair found 356 failing endpoints, nearly
+all of them bits of the flit register that rd_data loads through one
+gate, by up to 58 ps. It inserted 507 buffers and then reached the
+resizer's limit on buffers (RSZ-0060), with 50 ps still failing. The input's
+minimum delay of 60 ps is taken from the ideal clock, while the register's
+clock arrives through the unit's own tree. Inside mr_ibuf, rd_data comes
+from the flit RAM macros of mr_ibuf_store on the same tree, so the failure
+belongs to the boundary of the unit rather than to a path of mr_ibuf. It has
+not been resolved.
+
+The following units have not been run:
+
+- mr_cong (36,880 cells after synthesis), expected to take longer than
+  mr_route,
+- mr_ibuf_free, mr_ibuf_route, mr_ibuf_store and mr_ibuf_window at full
+  size,
+- mr_csr, mr_tile_slots, mr_col and mr_tile_switch at TILE_DIM 2.
+
+make pnr therefore has no result for them and does not pass. A generic Yosys
+synthesis at TILE_DIM 2 (without ABC or macros) gives about 2,300 flops for
+mr_csr, 3,200 for mr_tile_slots, 14,300 for mr_col and 15,300 for
+mr_tile_switch, about a quarter of the full-size count for the last two. At
+full size those two come to about 5.8 cells per flop, so at TILE_DIM 2 they
+are likely to stay past 40,000 cells and may have to be split into their
+own units. The top level has not been taken
+through the flow at any size, and no top-level test has been run on the
 synthesized netlist.
