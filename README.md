@@ -513,8 +513,8 @@ testbench with rst_n held high and the link up from the start failed it,
 with the credit counters, the event output and the metric unknown.
 
 mr_route was run with two threads and stopped in detailed routing, so it
-has no result. Synthesis, floorplan, placement, clock tree and global routing took
-21 minutes and gave 3,876 um2 at 42 % utilization with no routing overflow,
+has no result. Synthesis, floorplan, placement, clock tree and global
+routing took 21 minutes and gave 3,876 um2 at 42 % utilization with no routing overflow,
 and a setup slack of 365.7 ps and a hold slack of 34.0 ps at WC on estimated
 wires. The detailed router ended its first pass after 33 minutes with 2,806
 violations at a peak of 5.2 GB, and was stopped 13 minutes into its second,
@@ -528,8 +528,8 @@ resizer's limit on buffers (RSZ-0060), with 50 ps still failing. The input's
 minimum delay of 60 ps is taken from the ideal clock, while the register's
 clock arrives through the unit's own tree. Inside mr_ibuf, rd_data comes
 from the flit RAM macros of mr_ibuf_store on the same tree, so the failure
-belongs to the boundary of the unit rather than to a path of mr_ibuf. It has
-not been resolved.
+is likely to belong to the boundary of the unit rather than to a path of
+mr_ibuf. It has not been resolved.
 
 The following units have not been run:
 
@@ -545,6 +545,5 @@ mr_csr, 3,200 for mr_tile_slots, 14,300 for mr_col and 15,300 for
 mr_tile_switch, about a quarter of the full-size count for the last two. At
 full size those two come to about 5.8 cells per flop, so at TILE_DIM 2 they
 are likely to stay past 40,000 cells and may have to be split into their
-own units. The top level has not been taken
-through the flow at any size, and no top-level test has been run on the
-synthesized netlist.
+own units. The top level has not been taken through the flow at any size,
+and no top-level test has been run on the synthesized netlist.
