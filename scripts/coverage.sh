@@ -37,26 +37,9 @@ done
 # ----------------------------------------------------------------------------
 # Top-level testbench at TILE_DIM 2
 # ----------------------------------------------------------------------------
-# Same options and sources as dv/tb/build.sh, with coverage, in its own folder.
+# The sources of dv/tb/build.sh (dv/tb/tb.f), with coverage, in its own folder.
 top=$out/td2
 mkdir -p "$top"
-sources=(
-  dv/tb/tb_util.cpp
-  dv/tb/model.cpp
-  dv/tb/scoreboard.cpp
-  dv/tb/neighbor.cpp
-  dv/tb/axi.cpp
-  dv/tb/harness.cpp
-  dv/tb/dut_vl.cpp
-  dv/tb/test_lib.cpp
-  dv/tb/test_route.cpp
-  dv/tb/test_corner.cpp
-  dv/tb/test_link.cpp
-  dv/tb/test_perf.cpp
-  dv/tb/test_adapt.cpp
-  dv/tb/tests.cpp
-  dv/tb/main.cpp
-)
 
 # A build newer than every source and than this script is reused.
 newer=x
@@ -73,10 +56,9 @@ elif verilator --cc --exe --build -j 2 --assert $flags \
   --x-initial unique --x-assign unique -O2 -Wno-fatal \
   --hierarchical \
   +define+MR_TILE_DIM=2 \
-  rtl/lint_waivers.vlt dv/tb/hier.vlt -f rtl/mr_rtl.f -f rtl/mr_chk.f \
+  -f dv/tb/tb.f \
   --top-module mr_top \
   -CFLAGS "-std=c++17 -DMR_TILE_DIM=2 -I$root/dv/tb -I$root/sw/include" \
-  "${sources[@]}" \
   -o Vtb --Mdir "$top" >"$top/build.log" 2>&1; then
   echo "ok    build td2  ($((SECONDS - step)) s)"
 else

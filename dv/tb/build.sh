@@ -18,24 +18,6 @@ mkdir -p "$out"
 exec 9>"build/verif/td$dim.lock"
 flock 9
 
-sources=(
-  dv/tb/tb_util.cpp
-  dv/tb/model.cpp
-  dv/tb/scoreboard.cpp
-  dv/tb/neighbor.cpp
-  dv/tb/axi.cpp
-  dv/tb/harness.cpp
-  dv/tb/dut_vl.cpp
-  dv/tb/test_lib.cpp
-  dv/tb/test_route.cpp
-  dv/tb/test_corner.cpp
-  dv/tb/test_link.cpp
-  dv/tb/test_perf.cpp
-  dv/tb/test_adapt.cpp
-  dv/tb/tests.cpp
-  dv/tb/main.cpp
-)
-
 if [[ -x $out/Vtb ]]; then
   newer=$(find rtl dv/tb sw/include -newer "$out/Vtb" \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \
     -o -name '*.vlt' -o -name '*.cpp' -o -name '*.h' -o -name build.sh \) -print -quit)
@@ -64,10 +46,9 @@ verilator_args=(
   --assert --x-initial unique --x-assign unique -O2 -Wno-fatal
   --output-split 20000 --output-split-cfuncs 2000
   +define+MR_TILE_DIM="$dim"
-  rtl/lint_waivers.vlt dv/tb/hier.vlt -f rtl/mr_rtl.f -f rtl/mr_chk.f
+  -f dv/tb/tb.f
   --top-module mr_top
   -CFLAGS "-std=c++17 -DMR_TILE_DIM=$dim -I$root/dv/tb -I$root/sw/include"
-  "${sources[@]}"
   -o Vtb --Mdir "$out"
 )
 
