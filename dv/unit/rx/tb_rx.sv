@@ -234,6 +234,7 @@ module tb_rx;
   int           cover_level                          [            4] [      4];
   int           cover_hold;
   int           cover_inband;
+  int           cover_inband_ovf;
   int           cover_trunc_now;
   int           cover_head_wait;
   int           cover_trunc_later;
@@ -1203,6 +1204,7 @@ module tb_rx;
     if (running && rst_n) begin
       cover_hold += int'(u_rx.hold_valid_q);
       cover_inband += int'(u_rx.end_inband);
+      cover_inband_ovf += int'(u_rx.end_inband && u_rx.overflow);
       cover_trunc_now += int'(u_rx.trunc_now);
       cover_head_wait += int'(u_rx.head_wait);
       cover_trunc_later += int'(u_rx.trunc_valid && !u_rx.trunc_ahead);
@@ -1982,6 +1984,17 @@ module tb_rx;
     send_flit(2, rnd_data(), 0, 1, 0, 1);
     flush_dir();
     expect_event(EV_POOL_OVF, 2, b, 3);
+
+    // A tail that overflows while the next head of its VC is in the hold
+    // register. The head waits there because it truncates the open packet.
+    b = exp_ev[EV_POOL_OVF][2];
+    n = cover_inband_ovf;
+    send_flit(2, head_flit(make_head(1, 0, 0, 2, 0, 2, 0, 0, 0)), 1, 0, 0, 1);
+    send_flit(2, head_flit(make_head(1, 0, 0, 2, 0, 1, 0, 0, 0)), 1, 0, 0, 1);
+    send_flit(2, rnd_data(), 0, 1, 0, 0);
+    flush_dir();
+    expect_event(EV_POOL_OVF, 2, b, 1);
+    if (cover_inband_ovf == n) fail("overflowing tail did not end the held packet");
     frees_on  = 1'b1;
     ready_pct = 70;
     drain("overflow");
@@ -2023,6 +2036,29 @@ module tb_rx;
     tick(30);
     if (cover_head_wait == b) fail("head did not wait for the trunc of its VC");
     drain("late trunc ahead of a head");
+
+    // With the timeout off, a packet stays open past the range of the timer.
+    // A timeout written while the timer is saturated then fires at once.
+    cfg.rx_timeout = 16'd0;
+    b = exp_ev[EV_TRUNC_TIMEOUT][1];
+    while (credits[SHARED] < 30) tick();
+    send_flit(1, head_flit(make_head(1, 0, 0, 2, 0, 2, 0, 0, 0)), 1, 0);
+    flush_dir();
+    tick(70000);
+    if (u_rx.vc_timer_q[1] != '1) fail("intake timer not saturated");
+    send_flit(1, rnd_data(), 0, 0);
+    send_flit(1, rnd_data(), 0, 1);
+    flush_dir();
+    expect_event(EV_TRUNC_TIMEOUT, 1, b, 0);
+    send_flit(1, head_flit(make_head(1, 0, 0, 2, 0, 2, 0, 0, 0)), 1, 0);
+    flush_dir();
+    tick(70000);
+    cfg.rx_timeout = 16'hffff;
+    tick(4);
+    expect_event(EV_TRUNC_TIMEOUT, 1, b, 1);
+    cfg.rx_timeout = 16'd0;
+    drain("timeout off and saturated timer");
+
     // timeouts under random traffic
     cfg.rx_timeout = 16'd6;
     send_pct = 10;
@@ -2173,6 +2209,7 @@ module tb_rx;
     cover_level       = '{default: '{default: 0}};
     cover_hold        = 0;
     cover_inband      = 0;
+    cover_inband_ovf  = 0;
     cover_trunc_now   = 0;
     cover_head_wait   = 0;
     cover_trunc_later = 0;
