@@ -155,6 +155,8 @@ module tb_col;
   int n_discard_ev = 0;
   int n_discard_exp = 0;
   int n_link_lost = 0;
+  int n_ovf_waiting = 0;
+  int n_ovf_late = 0;
   int n_held_falls = 0;
   int n_flit_strobes = 0;
   int n_pkt_strobes = 0;
@@ -179,6 +181,14 @@ module tb_col;
   int zero_cycle = 0;
   int zero_field = 0;
   int zero_gap_min = 0;
+
+  // overflow and discard in one cycle, and the waiting overflow logged later
+  always @(negedge clk) begin
+    if (rst_n) begin
+      n_ovf_waiting += int'(u_tx.discard_event && u_tx.over_valid);
+      n_ovf_late += int'(u_tx.pend_valid_q && !u_tx.discard_event && !u_tx.over_valid);
+    end
+  end
 
   task automatic fail(input string msg);
     $display("FAIL cycle %0d: %s", cycle, msg);
@@ -1804,6 +1814,51 @@ module tb_col;
     link(1'b1);
     wait_advertised();
     $display("check credit overflow  : counter held at %0d, %0d events", IBUF_FLITS, n_ovf_events);
+
+    // ------------------------------------------------------------------------
+    // Excess credit return while old packets are discarded
+    // ------------------------------------------------------------------------
+    // An overflow in the cycle of an EPOCH_DISCARD event waits in mr_tx and is
+    // logged once the overflows stop.
+    count_before = n_ovf_events;
+    for (int round = 0; (round < 8) && ((n_ovf_waiting == 0) || (n_ovf_late == 0)); round++) begin
+      defaults();
+      req_permille   = 10;
+      disp_min       = 5;
+      disp_max       = 150;
+      stall_permille = 300;
+      repeat (400) @(posedge clk);
+      req_permille = 0;
+      link(1'b0);
+      repeat (15) @(posedge clk);
+      conserve_on = 1'b0;
+      over_return = 1'b1;
+      link(1'b1);
+      repeat (300) @(posedge clk);
+
+      // The link goes down first, so the waiting overflow is logged while
+      // the excess return still covers it.
+      link(1'b0);
+      for (int waited = 0; u_tx.pend_valid_q; waited++) begin
+        if (waited > 200) begin
+          fail("overflow over discards: waiting overflow never logged");
+        end
+        @(posedge clk);
+      end
+      repeat (4) @(posedge clk);
+      over_return = 1'b0;
+      over_end    = cycle;
+      repeat (4) @(posedge clk);
+      conserve_on = 1'b1;
+      link(1'b1);
+      drain("overflow over discards");
+    end
+    if ((n_ovf_waiting == 0) || (n_ovf_late == 0)) begin
+      fail($sformatf("overflow over discards: %0d overflows met a discard, %0d logged after it",
+                     n_ovf_waiting, n_ovf_late));
+    end
+    $display("check overflow, discard: %0d overflows met a discard, %0d logged after it, %0d events",
+             n_ovf_waiting, n_ovf_late, n_ovf_events - count_before);
 
     // ------------------------------------------------------------------------
     // Metric terms alone
