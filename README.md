@@ -143,7 +143,8 @@ first copy. An audit of every checker, backed by a standalone Verilator test
 of these forms, found no property written that way.
 
 The top-level testbench is built by `bash dv/tb/build.sh DIM`, with BUILD_JOBS
-parallel jobs (4 at TILE_DIM 8 and 2 below). The tile and the RAM wrapper are
+parallel jobs (4 at TILE_DIM 8 and 2 below), from the sources listed in
+dv/tb/tb.f. The tile and the RAM wrapper are
 verilated once each as hierarchical blocks (dv/tb/hier.vlt) and shared by all
 of their instances. mr_rx, mr_ibuf, mr_col and mr_tx cannot be blocks, because
 they have modport ports and their checkers read registers inside them.
@@ -304,7 +305,8 @@ behind 28 heads.
 
 `make coverage` (scripts/coverage.sh) measures line, branch and cover point
 coverage of the RTL in its own build folder, build/cov. It builds the
-top-level testbench at TILE_DIM 2 and the five unit testbenches, at the sizes
+top-level testbench at TILE_DIM 2 from the same file list as dv/tb/build.sh
+(dv/tb/tb.f) and the five unit testbenches, at the sizes
 of the test list, with Verilator line and user coverage (`--coverage-line
 --coverage-user`). It then reruns the unit testbenches and every top2 entry
 of dv/tests.txt, each writing its own data file, merges the files of the
@@ -329,13 +331,14 @@ reason, and an entry that matches no point fails the target. The one entry
 holds the macro choice functions of mr_ram_1r1w, which only the synthesis
 build calls.
 
-The figures of the coverage entry of the last .ci/run, on the RTL of this
-release, are listed in the following table.
+The figures of the last `make coverage` run, on the RTL of this release with
+the directed cases described below, are listed in the following table. The
+run passed.
 
 | Figure | Target | Measured |
 |---|---|---|
 | Line points of rtl/ | 90 % | 98.6 % (547 of 555) |
-| Branch points of rtl/ | 90 % | 98.7 % (933 of 945) |
+| Branch points of rtl/ | 90 % | 99.2 % (937 of 945) |
 | Cover points of dv/cover_points.txt | every one hit | 25 of 25 hit |
 | Excluded | | 15 line and 11 branch points in mr_ram_1r1w |
 
@@ -345,32 +348,70 @@ below with their hits in that run.
 | Cover point | Checker | Case | Hits |
 |---|---|---|---|
 | c_swap_mid_route | mr_route_chk | Bank swap selected while a head reads its tables | 3 |
-| c_trunc_down | mr_rx_chk | Input link down mid-packet | 144 |
-| c_out_down_mid_packet | mr_tx_chk | Output link down with a packet open on the link | 42 |
+| c_trunc_down | mr_rx_chk | Input link down mid-packet | 155 |
+| c_out_down_mid_packet | mr_tx_chk | Output link down with a packet open on the link | 43 |
 | c_age_tie | mr_age_arb_chk | Two requesters at the saturated age | 11,967 |
-| c_credit_zero_race | mr_tx_chk | Charge that empties a counter in the cycle a credit returns to it | 681 |
-| c_draw_source | mr_route_chk | Valiant draw of the source group, stepped over | 271,230 |
-| c_draw_destination | mr_route_chk | Valiant slot holding the head's destination group | 3,752 |
+| c_credit_zero_race | mr_tx_chk | Charge that empties a counter in the cycle a credit returns to it | 668 |
+| c_draw_source | mr_route_chk | Valiant draw of the source group, stepped over | 291,348 |
+| c_draw_destination | mr_route_chk | Valiant slot holding the head's destination group | 3,750 |
 
 The other 18 cover points are the review findings R1, R4, R6 to R12, S1 and
 S2 of doc/design_review.rst and the error interrupt, each named in
-dv/cover_points.txt. The points still missed in an earlier run, on the RTL
-before the four-request window and the input age rule, are listed below.
-The run of this release misses 8 line and 12 branch points, against 5 and 9
-then, and the difference has not been traced yet.
+dv/cover_points.txt.
 
-| File | Points | Reason |
-|---|---|---|
-| mr_csr.sv, mr_csr_adapt.sv, mr_col_load.sv | 4 line, 5 branch | Arms that end in a return inside a function. Verilator 5.052 never counts such an arm, although the functions are called in every run. |
-| mr_csr_adapt.sv | 1 line | CONG_SEL_HI loop body, which runs only for ports 32 to 63 and therefore only at TILE_DIM 8 |
-| mr_rx.sv | 2 branch | Pool overflow at a tail while the hold register holds a flit of the same VC, and the intake timer at its saturated value |
-| mr_tx.sv | 2 branch | Credit overflow in the same cycle as an EPOCH_DISCARD event and its event sent afterwards from the pending slot (proved by tx-credit, not reached in simulation) |
+A run on the RTL of this release before the directed cases below missed
+8 line and 12 branch points, against 5 line and 9 branch points in an earlier
+run on the RTL before the four-request window and the input age rule. The
+three line and three branch points added since then are the three arms of
+credit_spare in mr_col_alloc. This function holds the first-stage credit
+compares of the allocator (doc/architecture.rst section 3.2), which are new
+in this release, and each of its arms ends in a return.
+
+Four branch points of that run could be reached and were not, so unit-rx
+and unit-col were given a directed case for each, all of which pass:
+
+- unit-rx sends a tail that overflows its pool while the head of its packet
+  waits in the hold register behind the truncation of the packet before it,
+  and expects POOL_OVF and the held head closed as the tail (mr_rx.sv line
+  273).
+- unit-rx keeps a packet open for 70,000 cycles with RX_TIMEOUT at 0, past
+  the 16-bit intake timer, and expects no TRUNC_TIMEOUT. It then opens a
+  second packet, waits as long, writes RX_TIMEOUT 0xFFFF and expects
+  TRUNC_TIMEOUT within four cycles (mr_rx.sv line 423).
+- unit-col returns 15 excess credits every cycle while the old packets of a
+  link drop are discarded, at TILE_DIM 2 and 4. It fails unless an overflow
+  meets an EPOCH_DISCARD event, is held in the pending slot and is logged
+  after the overflows stop, and it keeps the count checks of both events
+  (mr_tx.sv lines 338 and 344).
+
+The points still missed are listed below. None is excluded, because every
+one of them can be reached by design.
+
+| File | Lines | Points | Reason |
+|---|---|---|---|
+| mr_col_alloc.sv | 151 to 156 | 3 line, 3 branch | Arms of credit_spare, each ending in a return |
+| mr_csr.sv | 310 to 312 | 2 line, 2 branch | Arms of global_mapped, each ending in a return |
+| mr_csr_adapt.sv | 66 to 68 | 2 line, 2 branch | Arms of mapped, each ending in a return |
+| mr_col_load.sv | 85 | 1 branch | First arm of lane_flits, ending in a return |
+| mr_csr_adapt.sv | 118 | 1 line | CONG_SEL_HI loop body, which runs only for ports 32 to 63 and therefore only at TILE_DIM 8, a size that make coverage does not build |
+
+Verilator 5.052 does not count an arm that ends in a return inside a
+function. In a standalone test, a function of three such arms was called 16
+times, taking each arm 4 to 7 times, and none of its arms was counted. The
+same function with a result variable assigned in each arm and returned at
+the end had all three arms counted. The functions of the table are called in
+every evaluation of the blocks that use them. Their arms were not counted by
+any other means, but the inputs that select each arm occur in the tests.
+credit_spare compares counters at zero (the returns at zero of unit-col) and
+counters of hundreds of credits with picks of 1 to 18 flits, the two decoders
+see mapped and unmapped offsets (top2-regs), and lane_flits sees idle lanes.
 
 Verilator puts no point on a continuous assignment, so mr_top.sv, mr_ibuf.sv,
 mr_tile.sv, the interfaces and the package carry no points and are not in the
 figures. Expression, toggle and FSM coverage were not measured. The coverage
 entry took 45 minutes in the last .ci/run, beside the other entries of the
-list.
+list. The run above took 32 minutes with the TILE_DIM 2 build of the run
+before it, and that run took 84 minutes with its build, beside other builds.
 
 ## Synthesis
 
