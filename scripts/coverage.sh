@@ -114,12 +114,14 @@ run_unit() {
   result "$name" "$rc" $((SECONDS - step))
 }
 
-# The build folder is the last argument of each command.
-run_unit unit-rx 600 bash -c 'BUILD_DIR=$0 bash dv/unit/rx/run.sh'
-run_unit unit-ibuf 600 bash dv/unit/ibuf/run.sh
-run_unit unit-col 900 bash -c 'bash dv/unit/col/run.sh "$0" 1'
-run_unit unit-csr 900 bash -c 'BUILD_DIR=$0 bash dv/unit/csr/run.sh 2 4'
-run_unit unit-tile 900 bash -c 'TILE_DIMS="2 4" bash dv/unit/tile/run.sh "$0"'
+# The build folder is the last argument of each command. Each limit covers
+# the unit's own build, which beside the full-size build in CI can take
+# several times as long as on an idle machine.
+run_unit unit-rx 2400 bash -c 'BUILD_DIR=$0 bash dv/unit/rx/run.sh'
+run_unit unit-ibuf 2400 bash dv/unit/ibuf/run.sh
+run_unit unit-col 2400 bash -c 'bash dv/unit/col/run.sh "$0" 1'
+run_unit unit-csr 2400 bash -c 'BUILD_DIR=$0 bash dv/unit/csr/run.sh 2 4'
+run_unit unit-tile 2400 bash -c 'TILE_DIMS="2 4" bash dv/unit/tile/run.sh "$0"'
 
 # top-level tests, two at a time
 run_top() {
