@@ -1560,7 +1560,7 @@ module tb_col;
     set_alloc(16, 384);
     defaults();
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
     // ------------------------------------------------------------------------
