@@ -31,8 +31,13 @@ export VERILOG_DEFINES = -D MR_RAM_MACROS
 # Units with interface ports are synthesized as they are, and slang flattens
 # those ports into plain ports named interface.signal. The request counts of
 # the window unroll past slang's default limit of 4,000 loop iterations.
+#
+# Register arrays are kept out of memory inference. As memories, the entry
+# arrays of mr_ibuf_window get hundreds of constant-address ports, and
+# Yosys spent 15 minutes on their write priorities for the window alone
+# before mapping them back to flops.
 export SYNTH_HDL_FRONTEND    = slang
-export SYNTH_SLANG_ARGS      = --allow-toplevel-iface-ports --unroll-limit=16384
+export SYNTH_SLANG_ARGS      = --allow-toplevel-iface-ports --unroll-limit=16384 --no-implicit-memories
 export SYNTH_ARGS            = -noabc
 export SYNTH_MEMORY_MAX_BITS = 4096
 export ADDER_MAP_FILE        =
