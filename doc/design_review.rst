@@ -138,8 +138,8 @@ yet says so, and the gap is also in the known-issues list of the README.
      - Per-unit latency checks in unit-ibuf, unit-tile and unit-col. make
        perf-latency (19 cycles at full size before the dispatch queue, 20 at
        TILE_DIM 2 after it). make synth: mr_col meets 425 MHz after its stage
-       split, mr_ibuf met it after the dispatch queue but has not been
-       synthesized since the eight-packet window (known issue).
+       split, mr_ibuf met it after the dispatch queue, and its synthesis
+       since the eight-packet window has not finished (known issue).
    * - R14
      - With two single-port banks, one VC filling one bank halves the drain
        rate.

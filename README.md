@@ -380,12 +380,16 @@ stock OpenROAD flow on ASAP7 and times it with OpenSTA at the slow corner
 syn/config.mk and syn/mr_unit.sdc, and scripts/synth.sh runs the units one
 after another. The two logic blocks of mr_tile stand in for the tile. Units
 with interface ports are synthesized as they are, and slang turns those ports
-into plain ports. The target fails when a unit does not synthesize, a report
-line is missing, check_setup reports a problem, or a setup or hold slack is
-negative. A run of every unit takes about 90 minutes on the 8-core
-development machine shared with other jobs, of which mr_tile_slots takes 30
-and mr_ibuf 9. The table below joins runs of several revisions (see the known
-issues).
+into plain ports. Register arrays are read as flops and are not inferred as
+memories, because as memories the entry arrays of mr_ibuf_window get hundreds
+of constant-address ports, and Yosys spent 15 minutes on their write
+priorities for the window alone. The target fails when a unit does not
+synthesize, a report line is missing, check_setup reports a problem, or a
+setup or hold slack is negative. On earlier revisions a run of every unit
+took about 90 minutes on the 8-core development machine shared with other
+jobs, of which mr_tile_slots took 30 and mr_ibuf 9. On the RTL of this
+release mr_ibuf alone did not finish in 88 minutes (see the known issues).
+The table below joins runs of several revisions.
 
 Every port has an input or output delay of 30 % of the period, with minimum
 delays of 60 ps (input) and 0 ps (output). The credit charge and the output
@@ -405,9 +409,9 @@ The results of the last run are listed below. Area includes the macros.
 
 | Unit | Cells | Area (um2) | Flops | Macros | Setup slack (ps) | Critical path |
 |---|---|---|---|---|---|---|
-| mr_rx | 8,824 | 1,199.6 | 1,186 | 0 | 551.8 | port_id[0] to u_credit.held_q[0][11] |
-| mr_route | 11,421 | 3,641.8 | 1,524 | 8 | 561.0 | cfg.group_count[3] to scaled_q[4] |
-| mr_adapt | 5,886 | 613.6 | 202 | 0 | 632.4 | cand.valiant_port[1] to cost_valiant_q[0][8] |
+| mr_rx | 8,786 | 1,187.0 | 1,186 | 0 | 552.6 | cfg.reserve[6] to u_credit.held_q[7] |
+| mr_route | 12,844 | 3,761.8 | 1,523 | 8 | 461.0 | cfg.group_count[4] to scaled_q[7] |
+| mr_adapt | 5,777 | 607.0 | 202 | 0 | 695.3 | cand.valiant_port[6] to cost_valiant_q[8] |
 | mr_vcsel | 780 | 88.5 | 47 | 0 | 1,073.2 | sel.port[0] to rtres.route[10] |
 | mr_ibuf | 74,809 | 18,371.2 | 7,878 | 32 | 206.2 | rtres.valid to u_route.u_desc macro ren_in |
 | mr_tile_slots | 230,015 | 30,356.8 | 25,344 | 0 | 788.3 | cgnt[83] to gnt_q[0][33] |
@@ -415,10 +419,10 @@ The results of the last run are listed below. Area includes the macros.
 | mr_col | 320,996 | 43,668.0 | 55,310 | 0 | 45.4 | credit.cnt_res[0] to credit.charge_pool |
 | mr_tx | 3,880 | 517.9 | 444 | 0 | 206.8 | credit.charge_flits[0] to pend_vc_q[0] |
 | mr_csr | 195,391 | 24,689.9 | 24,451 | 0 | 666.9 | rst_n to s_axi_bvalid |
-| mr_cong | 36,880 | 3,086.2 | 1,124 | 0 | 524.6 | cong[2].metric[6] to col_field_q[0][9] |
+| mr_cong | 36,910 | 3,091.0 | 1,124 | 0 | 514.9 | cong[8].metric[5] to col_field_q[28] |
 
 Each unit except mr_csr and mr_cong is placed 64 times in the core. From the
-table, the core comes to about 8.7 mm2 of cells and macros, with 2,560
+table, the core comes to about 9.5 mm2 of cells and macros, with 2,560
 macros (the group tables, and the flit, sideband, link, free list,
 descriptor and wait RAMs of mr_ibuf). Placement, buffering and wires are not
 in these figures. Yosys merges the identical row banks of mr_cong into one
@@ -436,7 +440,7 @@ and in dv/known_failures.txt.
 | Item | Reason |
 |---|---|
 | Uniform throughput at the old grant cap | With GNT_CAP at 27, the reset value of the first plan, make perf-uniform accepted 0.842 of port capacity against 0.90 (an earlier revision, seed 1). The reset value is now 54 (doc/architecture.rst section 3.2), which gives 0.925. Software that lowers GNT_CAP below about 40 gives up throughput. |
-| Synthesis figures from several revisions | mr_tile_switch was synthesized on the RTL of this release. mr_col and mr_tx were synthesized after the allocator's stage split, and mr_ibuf after its dispatch queue (+206.2 ps), but before the four-request window, the 13-flit row buffers and the input age rule. mr_rx, mr_route, mr_adapt, mr_vcsel, mr_cong and mr_csr were synthesized on the RTL at the start of this release, and mr_tile_slots before the denial changes of the previous one. Synthesis of mr_ibuf and mr_tile_slots on the RTL of this release was stopped in ABC after 56 and 52 minutes to free memory for CI, so whether mr_ibuf still meets 425 MHz with the eight-packet window and its 64 by 64 request matrices is not known, and the core area above is not that of this release. |
+| Synthesis figures from several revisions | mr_rx, mr_route, mr_adapt, mr_vcsel, mr_tx and mr_cong were synthesized on the RTL of this release with register arrays read as flops. mr_tile_switch was synthesized on the RTL of this release before that setting, mr_col after the allocator's stage split and mr_csr at the start of this release. mr_ibuf was synthesized after its dispatch queue (+206.2 ps) but before the four-request window, the 13-flit row buffers and the input age rule, and mr_tile_slots before the denial changes of the previous release. On the RTL of this release, make synth of mr_ibuf was stopped after 88 minutes, 70 of them in ABC, with a peak of 2.3 GB, and mr_tile_slots was not run again. Whether mr_ibuf still meets 425 MHz with the eight-packet window is therefore not known, and the core area above is not that of this release. Before ABC, mr_ibuf_window alone comes to about 259,000 Yosys gates and flops. The pairwise route compares behind its 64 by 64 same-target and same-buffer matrices account for about 87,000 of them and its saturating target counts for about 47,000, so the window needs a smaller structure before mr_ibuf can be synthesized in reasonable time. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
 | Order check skips moved packets | A packet that moves to its alternate route may leave after younger packets of its input VC (doc/interface.rst section 10). The scoreboard cannot tell a moved packet from one routed Valiant at its head, so it does not check the order of a pair in which either packet leaves on a route that only Valiant allows. Ordered packets are always checked. |
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
