@@ -198,3 +198,168 @@ cases. They are entered here as they were settled in the design.
        and mr_ibuf_chk check the age a packet carries. make
        perf-hotspot-late, the full-size run against 640 cycles, has not been
        run.
+
+3 Review of the ordered hold across a bank swap
+===============================================
+
+The ordered hold of section 5.4 and section 10 of the miri-rtr Interface
+Specification and section 3.6 of the miri-rtr Microarchitecture was reviewed
+against the requirements and the rest of both documents, with no access to
+the RTL or the testbench. Concrete cases were worked through the request,
+grant, dispatch, epoch, denial and broadcast paths cycle by cycle where the
+timing matters. The fixes below are proposed and are not yet in the design
+or its documents. The faults found are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - Switch A swaps. On its input from local neighbor N, an old-bank
+       ordered request on level 0 waits for credits of A's global port to
+       switch B. New-bank ordered requests for an endpoint of A arrive on
+       level 3 of the same input and are held, because the hold keys on the
+       input and not on the VC. They and their followers fill the level 3
+       reserve and the shared pool. B's G0 input from A waits for the L2
+       input of switch C in B's group, which waits for N's G1 input from C,
+       which waits for A's level 3 input, and the hold ties that input to
+       the level 0 packet, which waits for B. The channel graph has a
+       cycle because the hold makes rank 6 wait on rank 1. A held response
+       behind a request of the same input crosses the classes likewise.
+     - critical
+     - Proposed, not yet in the design. Keep the input's count and drained
+       flag per input VC and bank, and hold an ordered packet only for the
+       old packets of its own input VC and for the output busy flags. A flow
+       enters on one input VC between swaps, so its order is kept, and a
+       held packet then waits only on packets of its own VC or on granted
+       packets, which drain without condition. Section 5.4 of the interface
+       specification then names the input VC instead of every VC of the
+       input.
+     - No test covers it yet. A top-level test that withholds the credits
+       of an old-bank level 0 packet and checks that a new-bank level 3
+       packet of the same input still leaves would cover the fix.
+   * - O2
+     - An old-bank ordered head finds an invalid endpoint table entry and
+       is dropped as UNROUTABLE (or NO_LEVEL) at the read side. Its route
+       result entered the input's count of routed and ungranted ordered
+       packets, and only a grant takes a packet out of that count, so the
+       count stays at one. After the next swap every ordered packet of that
+       input is held for good, and the done bit of BANK_CTRL stays 0, so no
+       later swap is taken.
+     - critical
+     - Proposed, not yet in the design. An ordered result with drop set
+       does not enter the count and does not clear the drained flag, since
+       the interface specification counts a packet dropped at the input as
+       having left.
+     - No test covers it yet. A top-level test that sends an ordered
+       unroutable head before a swap, then ordered traffic and a second
+       swap, would cover it.
+   * - O3
+     - The last old-bank packet of an ordered flow on endpoint input 0,
+       VC 0, is granted to output 1, which out_ready holds. After the swap
+       the next eight packets of the flow route to output 2 and are held,
+       and they fill the eight window places of VC 0. An unordered packet
+       for idle output 3 behind them cannot enter the window and waits as
+       long as out_ready of output 1 stays low. Section 5.4 says that
+       packets that are not ordered are never held and that only packets
+       for the same output and VC wait.
+     - major
+     - Proposed, not yet in the design. The window fill leaves one place
+       of each input VC to packets that are not held, passing over held
+       packets and the packets for their targets. If that logic is refused,
+       section 5.4 states that later packets of the input VC wait for a
+       window place while WINDOW_K packets are held.
+     - No test covers it yet. A variant of top2-swap-stall with nine
+       packets of the flow and an unordered packet for a third output
+       would cover it.
+   * - O4
+     - An upstream switch swaps and moves an ordered flow from a path that
+       enters this core on input 1 to one that enters on input 2. The
+       upstream hold only waits until its old packets have left the
+       upstream core. Here the last old packet still waits on input 1
+       behind an earlier packet of input 1 for the same output, with its
+       age held at zero, while the first new packet arrives on input 2,
+       ages at once and is granted first. The flow leaves this core out of
+       order, although section 10 says that across a swap the new path
+       waits for the old. A swap in this core that moves a flow onto a
+       faster path is overtaken downstream in the same way.
+     - critical
+     - Proposed, not yet in the specification. The core can keep order
+       only for packets of one input VC up to its output link, and section
+       10 and section 5.4 are narrowed to that. The requirement stands, so
+       the specification also states that order at the destination across
+       a swap that changes a flow's path needs the old path beyond the core
+       to drain first, which the client's software or endpoints must
+       ensure.
+     - No test covers it yet. A top-level case that sends one ordered flow
+       on two inputs, the second starting after the last packet of the
+       first, would show it.
+   * - O5
+     - Section 3.6 of the microarchitecture says the input trusts a clear
+       busy flag three cycles later than needed. The output counts a grant
+       from the cycle c + 1 after the column grant register, the input sees
+       it in cycle s, at c + 1 or later, and a flag seen in cycle t shows
+       the count of t - 2. Trusting the flag from s + 3 leaves one spare
+       cycle. With ORDER_SETTLE_CYCLES cut to 1 on the strength of the
+       text, a flag seen at s + 1 shows the count of cycle c, before the
+       grant, so a new-bank packet is released while the old one is still
+       on its way and can overtake it.
+     - minor
+     - Proposed, not yet in the document. State that the margin is one
+       cycle and that ORDER_SETTLE_CYCLES must be at least 2.
+     - mr_ibuf_order_chk, which asserts the two-cycle bound in
+       top2-bank-swap, top2-swap-stall, top2-swap-twice and top2-swap-down.
+
+The cases below were worked through and held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Old output held by out_ready
+     - The count falls when the link takes the tail, the hold ends four
+       cycles later and the new head reaches out_valid more than ten cycles
+       after that.
+   * - Old output goes down
+     - Drop grants take old packets out of the input count and epoch
+       discards take them out of the output count, so the hold ends. This
+       relies on each packet leaving the output count by exactly one of its
+       three events, which the plan implies but does not state.
+   * - Heads in the route pipeline at the swap
+     - Results return in head order, so the drained flag falls before the
+       first new-bank packet can request, and the report waits four cycles
+       for the last old result.
+   * - Two swaps in quick succession
+     - The second write gets SLVERR until the done bit is set, so a one-bit
+       bank tag never names two generations.
+   * - Input that routed no ordered packet
+     - Its drained flag stays set and none of its packets is held.
+   * - Steady ordered traffic from other inputs
+     - It is routed with the new bank and sets only that bank's busy flag.
+       The old bank's packets are finite, so the held packet is released.
+   * - Held packet in the window
+     - Old-bank packets of the same input VC are older, so they take window
+       places ahead of any held packet and are never blocked by it.
+   * - Denial and alternate route
+     - Ordered packets are never denied, and a moved packet is not ordered
+       and is not counted.
+   * - Bad head, truncation at intake or by input link down
+     - A bad head is dropped before routing and never counted. A truncated
+       packet still ends with a tail that leaves or is discarded.
+   * - Two-request grant
+     - A new-bank ordered packet requests only after the old bank's count
+       of its input is zero, so one grant never mixes banks.
+   * - Core reset in mid-drain
+     - The reset clears every count and flag and returns BANK_CTRL to
+       bank 0 with done set.
+   * - Count widths
+     - An output holds at most GNT_CAP (1,023) one-flit packets plus the one
+       in its output register, and an input at most 512 packets per bank,
+       so 11 and 10 bits need no saturation. The plan gives no width.
