@@ -467,21 +467,27 @@ never leave the input. mr_tx shows a registered busy flag per bank, and
 mr_cong ORs the flags of every output in its column stage and its row stage,
 so each input sees order_busy_any two cycles after the flags.
 
-mr_ibuf_order keeps, per bank, the count of the input's own ordered packets
-that were routed and not yet granted, and a drained flag. The flag falls
-with each ordered route result of its bank. It rises once the count is zero,
-ORDER_SETTLE_CYCLES have passed since the last such grant and the busy flag
-of the bank is seen clear. An ordered packet of the bank in use may not
-request while the other bank has not drained. The wait is exact for the
+mr_ibuf_order keeps, per input VC and bank, the count of the input's own
+ordered packets that were routed and not yet granted, and a drained flag.
+The input VC of a route result comes from the route pending FIFO of
+mr_ibuf_route, beside the head slot. A result that drops its packet
+(unroutable or no legal level) enters no count, because the packet has left
+the core when it is dropped. The flag falls with each counted result of its
+VC and bank. It rises once the count is zero, ORDER_SETTLE_CYCLES have
+passed since the last such grant of the VC and the busy flag of the bank is
+seen clear. An ordered packet of the bank in use may not request while the
+other bank has not drained for its own input VC. The wait is exact for the
 reasons below.
 
 - An input sees a grant at least one cycle after the column grant register,
   and the output counts the grant from the cycle after that register, so
   the count holds the packet no later than the cycle the input sees it.
 - A busy flag seen in cycle t is the state of every output's count in cycle
-  t - 2. The input trusts a clear flag from five cycles after the grant
-  (two to register and count it, three of ORDER_SETTLE_CYCLES), three more
-  than needed.
+  t - 2. The input registers a grant it sees in cycle s and counts it down
+  from s + 1, and it trusts a clear flag from s + 4, which shows the count of
+  s + 2, one cycle after the output counted the grant at s + 1 at the
+  latest. The margin is therefore one cycle, and ORDER_SETTLE_CYCLES (3)
+  must not be set below 2.
 - Heads leave the route pipeline in order, so every ordered packet routed
   with the old bank has raised the count before the first packet of the new
   bank can request.
@@ -495,8 +501,20 @@ input moves to the new bank, for the heads that the old bank routed and
 that are still in the route pipeline. The hold ends at the earliest four
 cycles after the link takes the last old tail (the count, two broadcast
 stages and the drained register), and the held packet then requests under
-the rules of section 3.1, so its head leaves well after that tail. Packets that are not ordered never wait, and an ordered packet waits
-only when its input routed ordered packets with the old bank.
+the rules of section 3.1, so its head leaves well after that tail. Packets
+that are not ordered are never held, and an ordered packet waits only when
+its input VC routed ordered packets with the old bank. Held packets keep
+their window places, so later packets of the same input VC wait for a
+place like behind any other waiting packets.
+
+The hold is kept per input VC because a wait across VCs would break the
+level order of section 6. A new-bank packet on level L3 that waited for an
+old-bank packet on level L0 of its input, which itself waits for credits of
+another switch, could close a credit loop through the network. Within one
+input VC the held packet waits only for older packets of its own VC, which
+the window puts ahead of it, and for granted packets, which drain without
+condition. A flow enters the core on one input VC between swaps, so the
+per-VC hold keeps its order.
 
 The busy flags are shared by all inputs, so an input can wait for ordered
 packets of the old bank from other inputs as well. They are finite, because
@@ -511,9 +529,10 @@ Checker            Assertions
 =================  =========================================================
 mr_ibuf_order_chk  An ordered request of the bank in use goes out only when
                    the checker's own count of the other bank's ordered
-                   packets is zero and the busy flag was seen clear at least
-                   two cycles after their last grant. The drain report
-                   holds the same condition.
+                   packets of its input VC is zero and the busy flag was
+                   seen clear at least two cycles after their last grant.
+                   The drain report holds the same condition for every VC
+                   of the input.
 mr_tx_chk          No count falls below zero, and the busy flag follows its
                    count.
 mr_cong_chk        Every input's order_busy_any is the OR of every output's

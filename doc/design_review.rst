@@ -207,8 +207,8 @@ Specification and section 3.6 of the miri-rtr Microarchitecture was reviewed
 against the requirements and the rest of both documents, with no access to
 the RTL or the testbench. Concrete cases were worked through the request,
 grant, dispatch, epoch, denial and broadcast paths cycle by cycle where the
-timing matters. The fixes below are proposed and are not yet in the design
-or its documents. The faults found are listed in the following table.
+timing matters. The faults found are listed in the following table, with
+the fix that the design then took.
 
 .. list-table::
    :header-rows: 1
@@ -232,17 +232,15 @@ or its documents. The faults found are listed in the following table.
        cycle because the hold makes rank 6 wait on rank 1. A held response
        behind a request of the same input crosses the classes likewise.
      - critical
-     - Proposed, not yet in the design. Keep the input's count and drained
-       flag per input VC and bank, and hold an ordered packet only for the
-       old packets of its own input VC and for the output busy flags. A flow
-       enters on one input VC between swaps, so its order is kept, and a
-       held packet then waits only on packets of its own VC or on granted
-       packets, which drain without condition. Section 5.4 of the interface
-       specification then names the input VC instead of every VC of the
-       input.
-     - No test covers it yet. A top-level test that withholds the credits
-       of an old-bank level 0 packet and checks that a new-bank level 3
-       packet of the same input still leaves would cover the fix.
+     - mr_ibuf_order keeps the count and the drained flag per input VC and
+       bank, and an ordered packet waits only for the old packets of its
+       own input VC and for the output busy flags, which count granted
+       packets only. Section 5.4 of the interface specification names the
+       input VC.
+     - mr_ibuf_order_chk asserts the per-VC rule in every top2 test. No test
+       withholds the credits of an old-bank level 0 packet while a new-bank
+       level 3 packet of the same input waits, and the network loop itself
+       cannot be built in the single-switch testbench.
    * - O2
      - An old-bank ordered head finds an invalid endpoint table entry and
        is dropped as UNROUTABLE (or NO_LEVEL) at the read side. Its route
@@ -252,13 +250,11 @@ or its documents. The faults found are listed in the following table.
        input is held for good, and the done bit of BANK_CTRL stays 0, so no
        later swap is taken.
      - critical
-     - Proposed, not yet in the design. An ordered result with drop set
-       does not enter the count and does not clear the drained flag, since
-       the interface specification counts a packet dropped at the input as
-       having left.
-     - No test covers it yet. A top-level test that sends an ordered
-       unroutable head before a swap, then ordered traffic and a second
-       swap, would cover it.
+     - The design already left a dropped result out of the count, but the
+       microarchitecture did not say so. Section 3.6 now states it.
+     - mr_ibuf_order_chk counts only results without a drop and asserts its
+       count against the grants. No test sends an ordered unroutable head
+       before a swap.
    * - O3
      - The last old-bank packet of an ordered flow on endpoint input 0,
        VC 0, is granted to output 1, which out_ready holds. After the swap
@@ -269,14 +265,13 @@ or its documents. The faults found are listed in the following table.
        packets that are not ordered are never held and that only packets
        for the same output and VC wait.
      - major
-     - Proposed, not yet in the design. The window fill leaves one place
-       of each input VC to packets that are not held, passing over held
-       packets and the packets for their targets. If that logic is refused,
-       section 5.4 states that later packets of the input VC wait for a
-       window place while WINDOW_K packets are held.
+     - Section 5.4 of the interface specification now states that later
+       packets of the input VC wait for a window place while the eight
+       places are held. A place kept for packets that are not held was not
+       built, and the wait is listed as a known issue.
      - No test covers it yet. A variant of top2-swap-stall with nine
        packets of the flow and an unordered packet for a third output
-       would cover it.
+       would show it.
    * - O4
      - An upstream switch swaps and moves an ordered flow from a path that
        enters this core on input 1 to one that enters on input 2. The
@@ -289,13 +284,12 @@ or its documents. The faults found are listed in the following table.
        waits for the old. A swap in this core that moves a flow onto a
        faster path is overtaken downstream in the same way.
      - critical
-     - Proposed, not yet in the specification. The core can keep order
-       only for packets of one input VC up to its output link, and section
-       10 and section 5.4 are narrowed to that. The requirement stands, so
-       the specification also states that order at the destination across
-       a swap that changes a flow's path needs the old path beyond the core
-       to drain first, which the client's software or endpoints must
-       ensure.
+     - Sections 5.4 and 10 of the interface specification now say that the
+       core keeps order for packets of one input VC up to its output links,
+       and that order at the destination across a change of path needs the
+       old path beyond the core to drain first, which software or the
+       endpoints must ensure. The requirement stands, and the limit is
+       listed as a known issue.
      - No test covers it yet. A top-level case that sends one ordered flow
        on two inputs, the second starting after the last packet of the
        first, would show it.
@@ -310,8 +304,8 @@ or its documents. The faults found are listed in the following table.
        grant, so a new-bank packet is released while the old one is still
        on its way and can overtake it.
      - minor
-     - Proposed, not yet in the document. State that the margin is one
-       cycle and that ORDER_SETTLE_CYCLES must be at least 2.
+     - Section 3.6 of the microarchitecture now states the one-cycle margin
+       and that ORDER_SETTLE_CYCLES must not be set below 2.
      - mr_ibuf_order_chk, which asserts the two-cycle bound in
        top2-bank-swap, top2-swap-stall, top2-swap-twice and top2-swap-down.
 

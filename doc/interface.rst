@@ -284,21 +284,31 @@ write to a bank that is the selected bank or that any input still uses gets
 SLVERR and changes nothing.
 
 A swap can move a flow to another output, so ordered packets are kept in
-order across it. At each input, an ordered packet routed by the new bank
-does not leave the core before every ordered packet that the same input
+order across it. At each input VC, an ordered packet routed by the new bank
+does not leave the core before every ordered packet that the same input VC
 routed by the old bank has left it. An old packet has left when its tail
 has been taken on its output link (out_valid and out_ready high), when it
 has been discarded because its output went down (section 4.3), or when it
 has been dropped at the input (section 6). The rule covers every output and
-every VC of the input, also when the old output is held by out_ready for
-any time. The head of the new packet is on out_valid no earlier than the
+output VC, also when the old output is held by out_ready for any time. The head of the new packet is on out_valid no earlier than the
 cycle after the last such tail was taken. Until then the new packet is held
 at its input before it requests its output, and packets of the same input
 VC for the same output and VC wait behind it (section 10). Packets that are
-not ordered are never held. An ordered packet is held only when its input
-routed an ordered packet with the old bank, and then at the most until
-every ordered packet that any input routed with the old bank has left the
-core.
+not ordered are never held, but a held packet keeps its place in the
+request window of its input VC, so later packets of that VC can wait for a
+place while the eight places are taken by held packets. An ordered packet
+is held only when its input VC routed an ordered packet with the old bank,
+and then at the most until every ordered packet that any input routed with
+the old bank has left the core. The hold never waits for an ungranted
+packet of another input VC, so it adds no dependency between VC levels.
+
+The core keeps this order from each input VC to its output links. It cannot
+order packets of one flow that reach it on different inputs, for example
+after a swap in an upstream switch moved the flow to another link, and a
+flow that a swap here moves onto a shorter path beyond the core can be
+overtaken downstream. Order at the destination across a change of path
+therefore also needs the old path beyond the core to drain first, which
+software or the endpoints must ensure.
 
 BANK_CTRL reads back a done bit once every input uses the new bank and every
 ordered packet routed by the old bank has left the core as above. A write
@@ -627,10 +637,14 @@ and output VC                              that a packet that moved to its
                                            may leave after younger ones.
 Packets of different input VCs, or for     Order is free.
 different outputs
-Ordered packets of one source, one         Arrive in order. Between swaps
-destination and one class                  they take one path and one VC,
+Ordered packets of one source, one         Leave in order when they enter
+destination and one class                  on one input VC. Between swaps
+                                           they take one path and one VC,
                                            and across a swap the new path
                                            waits for the old (section 5.4).
+                                           Packets of a flow that enter on
+                                           different inputs are not ordered
+                                           by the core.
 Two inputs for one output VC               The one whose request has waited
                                            longer goes first. Equal waits go
                                            round-robin.

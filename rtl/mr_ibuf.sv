@@ -83,7 +83,8 @@ module mr_ibuf
   mr_ev_t                                          ibuf_ev;
   logic                                            move_nonmin;
   logic                                            move_revised;
-  logic         [  NUM_BANKS-1:0]                  order_hold;
+  logic         [    NUM_VCS-1:0][  NUM_BANKS-1:0] order_hold;
+  logic         [    VC_BITS-1:0]                  result_vc;
   logic         [  NUM_BANKS-1:0][NUM_ENTRIES-1:0] order_granted;
   logic                                            order_drained;
 
@@ -136,6 +137,7 @@ module mr_ibuf
       .enter_route (enter_route),
       .result_valid(result_valid),
       .result_slot (result_slot),
+      .result_vc   (result_vc),
       .result_route(result_route)
   );
 
@@ -244,6 +246,7 @@ module mr_ibuf
       .clk           (clk),
       .rst_n         (rst_n),
       .result_ordered(rtres.valid && rtres.route.ordered && (rtres.route.drop == DROP_NONE)),
+      .result_vc     (result_vc),
       .result_bank   (rtres.route.bank),
       .granted       (order_granted),
       .active_bank   (cfg.active_bank),

@@ -11,9 +11,10 @@ module mr_ibuf_order
     input logic clk,
     input logic rst_n,
 
-    // route result of an ordered packet that is not dropped
-    input logic result_ordered,
-    input logic result_bank,
+    // route result of an ordered packet that is not dropped, with its input VC
+    input logic               result_ordered,
+    input logic [VC_BITS-1:0] result_vc,
+    input logic               result_bank,
 
     // window entries of ordered packets granted in this cycle, by bank
     input logic [NUM_BANKS-1:0][NUM_ENTRIES-1:0] granted,
@@ -22,8 +23,8 @@ module mr_ibuf_order
     input logic                 active_bank,
     input logic [NUM_BANKS-1:0] busy_any,
 
-    // ordered packets of a bank that may not request
-    output logic [NUM_BANKS-1:0] hold,
+    // ordered packets of an input VC and bank that may not request
+    output logic [NUM_VCS-1:0][NUM_BANKS-1:0] hold,
 
     // every ordered packet routed with the other bank has left
     output logic drained
@@ -36,13 +37,13 @@ module mr_ibuf_order
 
   typedef logic [ORDER_COUNT_BITS-1:0] count_t;
 
-  // set bits of a vector, by an adder tree
-  function automatic count_t ones(input logic [NUM_ENTRIES-1:0] bits);
-    count_t sum[NUM_ENTRIES];
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
+  // set bits of one VC's window entries, by an adder tree
+  function automatic count_t ones(input logic [WINDOW_K-1:0] bits);
+    count_t sum[WINDOW_K];
+    for (int e = 0; e < WINDOW_K; e++) begin
       sum[e] = count_t'(bits[e]);
     end
-    for (int width = NUM_ENTRIES / 2; width >= 1; width = width / 2) begin
+    for (int width = WINDOW_K / 2; width >= 1; width = width / 2) begin
       for (int i = 0; i < width; i++) begin
         sum[i] = sum[2*i] + sum[2*i+1];
       end
@@ -51,25 +52,30 @@ module mr_ibuf_order
   endfunction
 
   // --------------------------------------------------------------------------
-  // Per bank: routed and not granted, settle time, drained
+  // Per input VC and bank: routed and not granted, settle time, drained
   // --------------------------------------------------------------------------
-  // A bank is drained once every ordered packet this input routed with it
-  // has been granted and the busy flags of every output have then been seen
-  // clear. The flags are trusted only ORDER_SETTLE_CYCLES after the last
-  // grant has been registered, because the outputs count a grant no later
-  // than the input sees it and the flags take two more cycles to arrive.
-  logic   [NUM_BANKS-1:0][NUM_ENTRIES-1:0] granted_q;
-  count_t [NUM_BANKS-1:0]                  taken_q;
-  count_t [NUM_BANKS-1:0]                  pending_q;
-  logic   [NUM_BANKS-1:0][SETTLE_BITS-1:0] settle_q;
-  logic   [NUM_BANKS-1:0]                  drained_q;
-  logic   [NUM_BANKS-1:0]                  routed;
-  logic   [NUM_BANKS-1:0]                  clear;
+  // A bank is drained for an input VC once every ordered packet that the VC
+  // routed with it has been granted and the busy flags of every output have
+  // then been seen clear. The flags are trusted only ORDER_SETTLE_CYCLES
+  // after the last grant has been registered, because the outputs count a
+  // grant no later than the input sees it and the flags take two more cycles
+  // to arrive. The hold is kept per input VC, so that a packet never waits
+  // for an ungranted packet of a lower VC level, which could close a credit
+  // loop through other switches.
+  logic   [NUM_BANKS-1:0][NUM_ENTRIES-1:0]                  granted_q;
+  count_t [  NUM_VCS-1:0][  NUM_BANKS-1:0]                  taken_q;
+  count_t [  NUM_VCS-1:0][  NUM_BANKS-1:0]                  pending_q;
+  logic   [  NUM_VCS-1:0][  NUM_BANKS-1:0][SETTLE_BITS-1:0] settle_q;
+  logic   [  NUM_VCS-1:0][  NUM_BANKS-1:0]                  drained_q;
+  logic   [  NUM_VCS-1:0][  NUM_BANKS-1:0]                  routed;
+  logic   [  NUM_VCS-1:0][  NUM_BANKS-1:0]                  clear;
 
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      routed[b] = result_ordered && (result_bank == 1'(b));
-      clear[b]  = (pending_q[b] == '0) && (settle_q[b] == '0) && !busy_any[b];
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        routed[v][b] = result_ordered && (result_vc == VC_BITS'(v)) && (result_bank == 1'(b));
+        clear[v][b]  = (pending_q[v][b] == '0) && (settle_q[v][b] == '0) && !busy_any[b];
+      end
     end
   end
 
@@ -82,20 +88,22 @@ module mr_ibuf_order
       drained_q <= '1;
     end else begin
       granted_q <= granted;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        taken_q[b]   <= ones(granted_q[b]);
-        pending_q[b] <= pending_q[b] + count_t'(routed[b]) - taken_q[b];
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          taken_q[v][b]   <= ones(granted_q[b][v*WINDOW_K+:WINDOW_K]);
+          pending_q[v][b] <= pending_q[v][b] + count_t'(routed[v][b]) - taken_q[v][b];
 
-        if (granted_q[b] != '0) begin
-          settle_q[b] <= SETTLE_BITS'(ORDER_SETTLE_CYCLES);
-        end else if (settle_q[b] != '0) begin
-          settle_q[b] <= settle_q[b] - 1'b1;
-        end
+          if (granted_q[b][v*WINDOW_K+:WINDOW_K] != '0) begin
+            settle_q[v][b] <= SETTLE_BITS'(ORDER_SETTLE_CYCLES);
+          end else if (settle_q[v][b] != '0) begin
+            settle_q[v][b] <= settle_q[v][b] - 1'b1;
+          end
 
-        if (routed[b]) begin
-          drained_q[b] <= 1'b0;
-        end else if (clear[b]) begin
-          drained_q[b] <= 1'b1;
+          if (routed[v][b]) begin
+            drained_q[v][b] <= 1'b0;
+          end else if (clear[v][b]) begin
+            drained_q[v][b] <= 1'b1;
+          end
         end
       end
     end
@@ -104,12 +112,19 @@ module mr_ibuf_order
   // --------------------------------------------------------------------------
   // Hold
   // --------------------------------------------------------------------------
-  // Only packets of the bank in use wait, and only for the other bank. A
-  // swap is refused until the other bank has drained at every input, so the
-  // other bank never holds packets younger than those of the bank in use.
+  // Only packets of the bank in use wait, and only for the other bank of
+  // their own input VC. A swap is refused until the other bank has drained
+  // at every input, so the other bank never holds packets younger than
+  // those of the bank in use.
+  logic [NUM_BANKS-1:0] other_drained;
+
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      hold[b] = (active_bank == 1'(b)) && !drained_q[!1'(b)];
+      other_drained[b] = 1'b1;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        hold[v][b] = (active_bank == 1'(b)) && !drained_q[v][!1'(b)];
+        other_drained[b] &= drained_q[v][!1'(b)];
+      end
     end
   end
 
@@ -135,6 +150,6 @@ module mr_ibuf_order
     end
   end
 
-  assign drained = drained_q[!active_bank] && (active_bank == bank_q) && (guard_q == '0);
+  assign drained = other_drained[active_bank] && (active_bank == bank_q) && (guard_q == '0);
 
 endmodule

@@ -32,6 +32,7 @@ module mr_ibuf_route
     // route result with its head slot
     output logic                      result_valid,
     output logic      [SLOT_BITS-1:0] result_slot,
+    output logic      [  VC_BITS-1:0] result_vc,
     output mr_route_t                 result_route
 );
 
@@ -46,6 +47,7 @@ module mr_ibuf_route
 
   logic [SLOT_BITS-1:0] pend_slot_q[PEND_DEPTH];
   logic [LEN_BITS-1:0] pend_length_q[PEND_DEPTH];
+  logic [VC_BITS-1:0] pend_vc_q[PEND_DEPTH];
   logic [PEND_BITS-1:0] pend_rd_q;
   logic [PEND_BITS-1:0] pend_wr_q;
   logic [PEND_DEPTH-1:0] pend_valid_q;
@@ -56,6 +58,7 @@ module mr_ibuf_route
       for (int i = 0; i < PEND_DEPTH; i++) begin
         pend_slot_q[i]   <= '0;
         pend_length_q[i] <= '0;
+        pend_vc_q[i]     <= '0;
       end
       pend_rd_q    <= '0;
       pend_wr_q    <= '0;
@@ -70,6 +73,7 @@ module mr_ibuf_route
       if (open_valid) begin
         pend_slot_q[pend_wr_q]   <= open_slot;
         pend_length_q[pend_wr_q] <= open_length;
+        pend_vc_q[pend_wr_q]     <= open_vc;
         pend_wr_q                <= pend_wr_q + 1'b1;
       end
       if (rtres.valid) begin
@@ -81,6 +85,7 @@ module mr_ibuf_route
   assign result_valid  = rtres.valid;
   assign result_slot   = pend_slot_q[pend_rd_q];
   assign result_length = pend_length_q[pend_rd_q];
+  assign result_vc     = pend_vc_q[pend_rd_q];
   assign result_route  = rtres.route;
 
   // A slot still waits for its result when it is pending and its result is

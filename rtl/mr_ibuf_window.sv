@@ -71,7 +71,7 @@ module mr_ibuf_window
     output logic                    move_revised,
 
     // ordered packets across a bank swap
-    input  logic [NUM_BANKS-1:0]                  order_hold,
+    input  logic [  NUM_VCS-1:0][  NUM_BANKS-1:0] order_hold,
     output logic [NUM_BANKS-1:0][NUM_ENTRIES-1:0] order_granted
 );
 
@@ -220,7 +220,7 @@ module mr_ibuf_window
                    < REQ_COUNT_BITS'(REQ_SLOT_DEPTH);
       req_ok[e] = unrequested[e] && slot_ok[e]
                   && ((unrequested & vc_mask[e] & older_q[e] & same_target_q[e]) == '0)
-                  && !(route_q[e].ordered && order_hold[route_q[e].bank]);
+                  && !(route_q[e].ordered && order_hold[e/WINDOW_K][route_q[e].bank]);
     end
 
     req_d = '0;
