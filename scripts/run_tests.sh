@@ -64,6 +64,7 @@ names=()
 declare -A limit_of=()
 declare -A command_of=()
 declare -A needs_of=()
+declare -A alone_of=()
 declare -A selected=()
 
 if [[ ! -f $list ]]; then
@@ -78,12 +79,13 @@ else
     seen[$name]=1
     limit=$default_limit
     needs=
-    while [[ $command =~ ^(timeout|needs)=([^[:space:]]+)[[:space:]]*(.*)$ ]]; do
-      if [[ ${BASH_REMATCH[1]} == timeout ]]; then
-        limit=${BASH_REMATCH[2]}
-      else
-        needs=${BASH_REMATCH[2]}
-      fi
+    alone=
+    while [[ $command =~ ^(timeout=|needs=|alone)([^[:space:]]*)[[:space:]]*(.*)$ ]]; do
+      case ${BASH_REMATCH[1]} in
+        timeout=) limit=${BASH_REMATCH[2]} ;;
+        needs=) needs=${BASH_REMATCH[2]} ;;
+        *) alone=1 ;;
+      esac
       command=${BASH_REMATCH[3]}
     done
     if [[ ! $limit =~ ^[0-9]+$ ]]; then
@@ -98,6 +100,7 @@ else
     limit_of[$name]=$limit
     command_of[$name]=$command
     needs_of[$name]=$needs
+    alone_of[$name]=$alone
   done 3<"$list"
 fi
 
@@ -161,7 +164,9 @@ report() {
 # ----------------------------------------------------------------------------
 # Entries start in list order as slots free up. An entry whose need has not
 # finished is passed over, and one whose need failed is reported without
-# running. Each limit counts from the start of its own entry.
+# running. An entry marked alone waits until no other entry runs, no later
+# entry starts before it, and nothing else starts while it runs. Each limit
+# counts from the start of its own entry.
 stop_all() {
   local pid
   for pid in "${!name_of[@]}"; do
@@ -187,14 +192,24 @@ start_test() {
 
 while true; do
   waiting=()
+  blocked=
   for name in "${queue[@]}"; do
     needs=${needs_of[$name]}
     need_state=passed
     [[ -z $needs ]] || need_state=${state[$needs]:-waiting}
-    if [[ $need_state == failed ]]; then
+    if [[ -z $blocked && -n ${alone_of[$name]} && $need_state == passed ]]; then
+      blocked=1
+      if ((${#name_of[@]} == 0)); then
+        start_test "$name"
+        alone_running=1
+        continue
+      fi
+      waiting+=("$name")
+    elif [[ $need_state == failed ]]; then
       rm -f "$out/$name.log"
       report "$name" 1 0 "not run, $needs failed"
-    elif ((${#name_of[@]} < jobs)) && [[ $need_state == passed ]]; then
+    elif [[ -z $blocked && -z ${alone_running:-} ]] && ((${#name_of[@]} < jobs)) \
+      && [[ $need_state == passed ]]; then
       start_test "$name"
     else
       waiting+=("$name")
@@ -212,6 +227,7 @@ while true; do
   rc=$?
   name=${name_of[$done_pid]}
   unset "name_of[$done_pid]"
+  [[ -z ${alone_of[$name]} ]] || alone_running=
   time=$((SECONDS - start_of[$name]))
   limit=${limit_of[$name]}
   if ((rc == 124 || (rc == 137 && time >= limit))); then

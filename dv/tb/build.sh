@@ -103,19 +103,44 @@ sample_memory &
 sampler=$!
 trap 'kill $sampler 2>/dev/null' EXIT
 
+# BUILD_STEP=verilate stops after Verilator, and a later full build reuses
+# its output while no source is newer. The test list runs the full-size
+# verilation alone, because its 15 GB do not fit beside the other entries.
+step=${BUILD_STEP:-all}
+stamp=$out/verilated.stamp
+verilated=0
+if [[ $step != verilate && -f $stamp ]]; then
+  newer=$(find rtl dv/tb sw/include -newer "$stamp" \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \
+    -o -name '*.vlt' -o -name '*.cpp' -o -name '*.h' -o -name build.sh \) -print -quit)
+  [[ -n $newer ]] || verilated=1
+fi
+
 status=0
-{
-  /usr/bin/time -v -o "$out/verilate.time" verilator "${verilator_args[@]}" &&
-    check_block_ports &&
-    /usr/bin/time -v -o "$out/build.time" \
-      make -C "$out" -f Vmr_top_hier.mk -j "$jobs" hier_build \
-      OPT_FAST="$opt_fast" OPT_SLOW="$opt_slow" OPT_GLOBAL="$opt_global"
-} >"$out/build.log" 2>&1 || status=1
+if ((verilated == 0)); then
+  rm -f "$stamp"
+  {
+    /usr/bin/time -v -o "$out/verilate.time" verilator "${verilator_args[@]}" &&
+      check_block_ports &&
+      touch "$stamp"
+  } >"$out/build.log" 2>&1 || status=1
+fi
+if ((status == 0)) && [[ $step != verilate ]]; then
+  /usr/bin/time -v -o "$out/build.time" \
+    make -C "$out" -f Vmr_top_hier.mk -j "$jobs" hier_build \
+    OPT_FAST="$opt_fast" OPT_SLOW="$opt_slow" OPT_GLOBAL="$opt_global" \
+    >>"$out/build.log" 2>&1 || status=1
+fi
 
 if ((status != 0)); then
   tail -n 40 "$out/build.log"
   echo "FAIL  build of td$dim, see $out/build.log"
   exit 1
+fi
+
+if [[ $step == verilate ]]; then
+  largest=$(awk -F': ' '/Maximum resident set size/ { printf "%.1f", $2 / 1048576 }' "$out/verilate.time")
+  echo "verilated $out in $(($(date +%s) - start)) s, largest process ${largest} GB"
+  exit 0
 fi
 
 largest=$(awk -F': ' '/Maximum resident set size/ { if ($2 > m) m = $2 } END { printf "%.1f", m / 1048576 }' \

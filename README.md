@@ -106,7 +106,8 @@ which runs the test list dv/tests.txt with scripts/run_tests.sh and ends with
 a line `N passed, N failed`. The failing tests that are kept in the list are
 listed, with reasons, in dv/known_failures.txt. The list holds, in this order:
 
-- the top-level testbench builds at TILE_DIM 8, 2 and 4,
+- the Verilator step of the full-size testbench build, run alone, then the
+  top-level testbench builds at TILE_DIM 8, 2 and 4,
 - the mutant check, the coverage run (`make coverage`, see Coverage below),
   the SymbiYosys proofs (`make formal`, doc/architecture.rst section 10),
   `make lint` and `make elab`,
@@ -137,7 +138,13 @@ scripts/run_tests.sh runs JOBS entries at once (4 by default, which fits the
 24 GB and 8 cores of the development machine) and starts them in list order,
 so the full-size build starts first and overlaps the rest. An entry with
 `needs=NAME` waits until that entry has passed, and is counted as failed
-without running when it fails. The limit of an entry counts from its own
+without running when it fails. An entry marked `alone` runs with no other
+entry beside it. The Verilator step of the full-size build (verilate-td8,
+`BUILD_STEP=verilate`) is such an entry, because its 15 GB do not fit in the
+24 GB beside the TILE_DIM 4 lint and the unit builds of the mutant and
+coverage entries. A run of the list that started them together lost that
+step to the kernel's out-of-memory killer. The compile step (build-td8) then
+reuses its output and overlaps the other entries. The limit of an entry counts from its own
 start. Every entry writes build/tests/NAME.log, and TEST_FILTER (a regular
 expression) selects entries by name together with the builds they need.
 `.ci/run` installs what is missing and runs `make ci`. One .ci/run in a
