@@ -136,8 +136,8 @@ yet says so, and the gap is also in the known-issues list of the README.
      - A second stage where timing needs it, with a one-cycle path for a
        lone requester. Registered eligibility. Latency recounted.
      - Per-unit latency checks in unit-ibuf, unit-tile and unit-col. make
-       perf-latency (19 cycles at full size before the dispatch queue, 20 at
-       TILE_DIM 2 after it). make synth: mr_col meets 425 MHz after its stage
+       perf-latency (20 cycles at full size, on the RTL before the ordered
+       hold across a bank swap, and 20 at TILE_DIM 2 with it). make synth: mr_col meets 425 MHz after its stage
        split, mr_ibuf met it after the dispatch queue, and its synthesis
        since the eight-packet window has not finished (known issue).
    * - R14
@@ -196,8 +196,9 @@ cases. They are entered here as they were settled in the design.
        top2-hotspot-late passes (78 cycles against 100), but at TILE_DIM 2 it
        cannot tell these ages from ages that start at window entry. unit-ibuf
        and mr_ibuf_chk check the age a packet carries. make
-       perf-hotspot-late, the full-size run against 640 cycles, has not been
-       run.
+       perf-hotspot-late, the full-size run, passes with the first head of
+       the late input leaving after 618 cycles against a bound of 640, on
+       the RTL before the ordered hold across a bank swap.
 
 3 Review of the ordered hold across a bank swap
 ===============================================

@@ -303,23 +303,23 @@ harmless when no lane is valid in the first cycle after reset.
 ## Measured results
 
 The requirement figures of doc/interface.rst section 11 below were measured
-on the full-size model of the previous release, with seed 1 and GNT_CAP at
-its reset value of 54. The full-size model has not been run since the changes
-of this release (four-request slots, the eight-packet window, 13-flit row
-buffers, the allocator's stage split, the dispatch queue of mr_ibuf and the
-input age rule), so these figures are not yet confirmed for it. The zero-load
-latency is the exception. It was measured at TILE_DIM 2 with
-`bash dv/tb/run.sh 2 perf-latency 1` after the grant to first flit step of
-mr_ibuf became three cycles. The unit figures below them were printed by the
-unit tests named in the last column.
+on the full-size model (TILE_DIM 8) of this release's RTL before the ordered
+hold across a bank swap was added, with seed 1 and GNT_CAP at its reset value
+of 54. That hold adds the bank and ordered bits to requests and lanes and
+only holds ordered packets after a swap. None of these tests swaps a bank,
+and the zero-load latency at TILE_DIM 2 stayed at 20 cycles with the hold.
+The full-size runs were made by the make targets named in the last column on
+a loaded machine, at 7 to 13 cycles per second (58 to 76 minutes each for
+perf-uniform, perf-adaptive and perf-hotspot). The unit figures below them
+were printed by the unit tests named in the last column.
 
 | Figure | Requirement | Measured | Test |
 |---|---|---|---|
-| Zero-load latency, head in to head out | 24 cycles | 20 cycles at TILE_DIM 2 (mean 20.0 over 100 packets) | make perf-latency |
-| Uniform random accepted throughput, 1 to 9 flits | 0.90 | 0.925 | make perf-uniform |
-| Hot spot 63 to 1, 9-flit packets, longest head wait | 640 cycles | 567 cycles (input 18; 2222 packets, 63 more still waiting at the end, none longer) | make perf-hotspot |
-| Minimal global port held at zero credits, new packets to its groups nonminimal within 100 cycles | 80 % | 100.0 % (4476 of 4476) | make perf-adaptive |
-| Every port idle, packets nonminimal | at most 2 % | 0.00 % (0 of 4000) | make perf-adaptive |
+| Zero-load latency, head in to head out | 24 cycles | 20 cycles (mean 20.0 over 100 packets) | make perf-latency |
+| Uniform random accepted throughput, 1 to 9 flits | 0.90 | 0.951 (0.958 injected) | make perf-uniform |
+| Hot spot 63 to 1, 9-flit packets, longest head wait | 640 cycles | 567 cycles (input 10; 2223 packets, 63 more still waiting at the end, none longer) | make perf-hotspot |
+| Minimal global port held at zero credits, new packets to its groups nonminimal within 100 cycles | 80 % | 100.0 % (4419 of 4419) | make perf-adaptive |
+| Every port idle, packets nonminimal | at most 2 % | 0.00 % (0 of 4001) | make perf-adaptive |
 | mr_ibuf route result to request | 2 cycles (budget) | 2 cycles | unit-ibuf |
 | mr_ibuf grant to first flit | 3 cycles (budget) | 3 cycles | unit-ibuf |
 | mr_ibuf row bus rate, two VCs backlogged, 1 to 9 flits | 0.95 flit per cycle | 1.00 | unit-ibuf |
@@ -342,14 +342,16 @@ requirement of 24.
 last input held back for 5,000 cycles, after which it sends 9-flit packets to
 the hot output as well. Every head, and the first head of the late input on
 its own, must leave within 9 cycles per other sender plus GNT_CAP plus 28,
-which is 640 cycles at full size. The full-size figure has not been measured
-yet. The same test runs as hotspot-late at the reduced sizes, where seed 1
-gave the results below. Seeds 2 and 3 give the same figures at TILE_DIM 4.
+which is 640 cycles at full size. The same test runs as hotspot-late at the
+reduced sizes. Seed 1 gave the results below, the full-size one on the same
+model as the figures above (43,393 cycles, 68 minutes). Seeds 2 and 3 give
+the same figures at TILE_DIM 4.
 
 | Build | Senders | Bound | Late input, first head | Late input, longest | Other inputs, longest | Result |
 |---|---|---|---|---|---|---|
 | TILE_DIM 2 (top2-hotspot-late) | 3 | 100 cycles | 78 cycles, behind 8 heads | 78 cycles | 36 cycles | pass |
 | TILE_DIM 4 (top4-hotspot-late) | 15 | 208 cycles | 186 cycles, behind 20 heads | 186 cycles | 144 cycles | pass |
+| TILE_DIM 8 (make perf-hotspot-late) | 63 | 640 cycles | 618 cycles, behind 68 heads | 618 cycles | 569 cycles | pass |
 
 At TILE_DIM 2 the test cannot tell the fixed ages of review S3 from ages
 that start at window entry. The four-packet windows of the two other senders
@@ -540,7 +542,7 @@ and in dv/known_failures.txt.
 | Item | Reason |
 |---|---|
 | Uniform throughput at the old grant cap | With GNT_CAP at 27, the reset value of the first plan, make perf-uniform accepted 0.842 of port capacity against 0.90 (an earlier revision, seed 1). The reset value is now 54 (doc/architecture.rst section 3.2), which gives 0.925. Software that lowers GNT_CAP below about 40 gives up throughput. |
-| Synthesis figures from several revisions | mr_rx, mr_route, mr_adapt, mr_vcsel, mr_tx and mr_cong were synthesized on the RTL of this release with register arrays read as flops. mr_tile_switch was synthesized on the RTL of this release before that setting, mr_col after the allocator's stage split and mr_csr at the start of this release. mr_ibuf was synthesized after its dispatch queue (+206.2 ps) but before the four-request window, the 13-flit row buffers and the input age rule, and mr_tile_slots before the denial changes of the previous release. On the RTL of this release, make synth of mr_ibuf was stopped after 88 minutes, 70 of them in ABC, with a peak of 2.3 GB, and mr_tile_slots was not run again. Whether mr_ibuf still meets 425 MHz with the eight-packet window is therefore not known, and the core area above is not that of this release. Before ABC, mr_ibuf_window alone comes to about 259,000 Yosys gates and flops. The pairwise route compares behind its 64 by 64 same-target and same-buffer matrices account for about 87,000 of them and its saturating target counts for about 47,000, so the window needs a smaller structure before mr_ibuf can be synthesized in reasonable time. |
+| Synthesis figures from several revisions, mr_ibuf not synthesized | mr_rx, mr_route, mr_adapt, mr_vcsel, mr_tx and mr_cong were synthesized on the RTL of this release before the ordered hold across a bank swap, with register arrays read as flops. The hold changes all six a little, and they have not been synthesized since. mr_tile_switch was synthesized on this release's RTL before that setting, mr_col after the allocator's stage split and mr_csr at the start of this release. mr_ibuf was last synthesized after its dispatch queue, with +206.2 ps (rtres.valid to the descriptor RAM's read enable), before the four-request window, the 13-flit row buffers and the input age rule, and mr_tile_slots (+788.3 ps, cgnt[83] to gnt_q[0][33]) before the denial changes of the previous release. Since the eight-packet window, make synth of mr_ibuf has not finished in three tries: stopped after 56 minutes in ABC, after 88 minutes (70 in ABC, peak 2.3 GB) and, with the ordered hold, after 61 minutes (54 in ABC). mr_tile_slots was stopped after 52 minutes once and not run again. Whether mr_ibuf still meets 425 MHz is therefore not known, and the core area above is not that of this release. Before ABC, mr_ibuf_window alone comes to about 259,000 Yosys gates and flops. The pairwise route compares behind its 64 by 64 same-target and same-buffer matrices account for about 87,000 of them and its saturating target counts for about 47,000, so the window needs a smaller structure before mr_ibuf can be synthesized in reasonable time. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
 | Order check skips moved packets | A packet that moves to its alternate route may leave after younger packets of its input VC (doc/interface.rst section 10). The scoreboard cannot tell a moved packet from one routed Valiant at its head, so it does not check the order of a pair in which either packet leaves on a route that only Valiant allows. Ordered packets are always checked. |
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
@@ -549,7 +551,7 @@ and in dv/known_failures.txt.
 | Unordered packets behind held ordered packets | An ordered packet held across a bank swap keeps its place in the request window of its input VC. When eight held packets fill the window, later packets of that VC, ordered or not and for any output, wait until the old bank has drained, which lasts as long as the old output is held by out_ready (doc/design_review.rst, O3). No test shows the wait yet. |
 | Order across a change of path beyond the core | The core keeps ordered packets in order from one input VC to its output links, also across its own bank swaps. It cannot order packets of a flow that arrive on different inputs after an upstream switch changed the flow's path, and a flow moved onto a shorter path beyond the core can be overtaken downstream (doc/interface.rst section 5.4, doc/design_review.rst, O4). Order at the destination across such a change needs the old path to drain first, which software or the endpoints must ensure. |
 | Hierarchical block ports | Verilator 5.052 copies element i of an unpacked array port of a hierarchical block from word i of the DPI vector instead of word i times the element size when the element has more than one packed dimension, and gives no warning. The lane port of mr_col_load is such a port, so as a block it read the lanes of tile row 1 from the wrong bits, which changed its waiting term and the output metric. This, and not an RTL race, is why the build with mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric as blocks took a different number of cycles. With this release it runs top2-random seed 1 in 12,132 cycles against the 12,280 of a flat build, and the first difference on the core's ports is the congestion field of the credit messages in cycle 1,195. The unit testbench of dv/unit/col, built with mr_col_out, mr_col_load and mr_tx_metric as blocks, fails in cycle 119 on the metric, because the waiting term misses a lane that tile row 1 shows. A small standalone design shows the same fault for input and output ports, and none for an element with one packed dimension. mr_col_load stays flat, and build.sh stops when a verilated block copies a port this way. |
-| Missing tests | top4-directed is in the test list. It passed with seed 1 in 92,552 cycles, 10.5 minutes of CPU time (27 minutes of wall time on the loaded machine), against a target of 5 minutes. Before all inputs sent at once, it had not finished after 21 minutes of CPU time. 15,226 of its 20,594 packets are dropped, and the testbench reads each of their entries from the error log in about five cycles (a data read and a pop, which must follow each other), so the log sets a floor of about 70,000 cycles and the target cannot be met by the testbench alone. top8-directed is not in the test list. It has not been run to completion at full size with this testbench (one run was stopped after 5 minutes of CPU time to free the machine). From its cycles per dropped packet at TILE_DIM 2 and 4 it should take about 20,000 cycles, which is 16 to 29 minutes at the 21 and 12 cycles per second that top8-smoke ran at in CI and in its last run, so it is likely to miss its 15-minute target for the same reason. The late-input hot spot at full size (make perf-hotspot-late) has not been run. |
+| Missing tests | top4-directed is in the test list. It passed with seed 1 in 92,552 cycles, 10.5 minutes of CPU time (27 minutes of wall time on the loaded machine), against a target of 5 minutes. Before all inputs sent at once, it had not finished after 21 minutes of CPU time. 15,226 of its 20,594 packets are dropped, and the testbench reads each of their entries from the error log in about five cycles (a data read and a pop, which must follow each other), so the log sets a floor of about 70,000 cycles and the target cannot be met by the testbench alone. top8-directed is not in the test list. With this testbench on the RTL before the ordered hold it passed with seed 1 in 21,440 cycles, 29.6 minutes of CPU time and 43 minutes of wall time on the loaded machine, against its target of 15 minutes, and after the 51 to 62-minute full-size build that run time would bring CI near its 120-minute limit. |
 | Layout incomplete | make pnr takes every unit, the four that grow with TILE_DIM at TILE_DIM 2 and mr_ibuf as its six units, but only mr_vcsel, mr_adapt, mr_tx, mr_rx and mr_ibuf_room have been routed (see Layout). mr_route was stopped in detailed routing, mr_ibuf_dispatch stops in hold repair at the boundary of rd_data, and mr_cong, four units of mr_ibuf and every unit at TILE_DIM 2 have not been run. mr_col and mr_tile_switch are likely to stay past 40,000 cells at TILE_DIM 2. The top level and a top-level test on the synthesized netlist are not set up. |
 
 ## Layout
