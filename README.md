@@ -149,16 +149,14 @@ start. Every entry writes build/tests/NAME.log, and TEST_FILTER (a regular
 expression) selects entries by name together with the builds they need.
 `.ci/run` installs what is missing and runs `make ci`. One .ci/run in a
 fresh clone with an empty HOME, on the development machine and on the RTL of
-this release, ran every entry of the list as it then stood. Every entry
-passed except mutants, whose table still named four moved lines (see Mutant
-check), and top8-smoke, which is now a known failure, with top2-bank-swap as
-a listed known failure. top8-directed was still running when it was taken out
-of the list. The full-size build took 51 minutes, and coverage and mutants
-45 and 42 minutes beside it. The list has not been run again since the four
-mutant rows were moved and the two full-size entries changed.
+this release, ran every entry of the list and ended with 60 passed and 0
+failed in 73 minutes, with no known failure. The full-size verilation took
+13 minutes alone and the compile 42 minutes beside the other entries, and
+mutants, coverage and top4-directed took 50, 48 and 9 minutes. Only
+documents changed after that run.
 
-The 128 packets of that top8-smoke run that were not delivered were rightly
-dropped. At 64 ports the endpoint table of the test had no entry for outputs
+The 128 packets that top8-smoke did not deliver in the CI run of the previous
+release were rightly dropped. At 64 ports the endpoint table of the test had no entry for outputs
 62 and 63, so their packets left the testbench with an empty head (group 0)
 and were unroutable by doc/interface.rst section 5.3, because every port was
 an endpoint. The 16 entries that the log kept were UNROUTABLE for the right
@@ -210,7 +208,8 @@ are listed in the following table.
 | dv/tb/build.sh 2, earlier flow | mr_tile | 2 | 15.5 min | 5.6 min | not sampled | 0.3 GB |
 | dv/tb/build.sh 2 | mr_tile, mr_ram_1r1w | 2 | 24.6 min | 4.7 min | 1.0 GB | 0.3 GB |
 | dv/tb/build.sh 4 | mr_tile, mr_ram_1r1w | 2 | 22.7 min | 12.3 min, testbench files reused | 1.1 GB | 0.8 GB |
-| dv/tb/build.sh 8, in .ci/run | mr_tile, mr_ram_1r1w | 4 | 51 min | not recorded | 14.8 GB | 11.0 GB (verilation of mr_top) |
+| dv/tb/build.sh 8, in .ci/run of the previous release | mr_tile, mr_ram_1r1w | 4 | 51 min | not recorded | 14.8 GB | 11.0 GB (verilation of mr_top) |
+| dv/tb/build.sh 8 in two steps, in .ci/run of this release | mr_tile, mr_ram_1r1w | 4 | 13 min alone, then 42 min | 13 min, then 92 min | not sampled, then 1.3 GB | 11.4 GB (verilation of mr_top) |
 | build.sh settings at TILE_DIM 4, this release | mr_tile, mr_ram_1r1w | 2 | 19.6 min | 19.6 min | 2.8 GB | 2.4 GB (verilation of mr_top) |
 | build.sh settings at TILE_DIM 4, this release | mr_tile, mr_ram_1r1w, mr_col_out, mr_rx_event, mr_tx_metric | 2 | 22.5 min | 21.1 min | 2.8 GB | 2.4 GB (verilation of mr_top) |
 
@@ -264,15 +263,16 @@ scripts/mutants_draw.sh 2 mr_cong:2 mr_col_load:3 mr_ibuf_free:3 mr_tx_metric:2 
   'mr_tile_slot:2:deny|cancel' 'mr_ibuf_window:2:deny|cancel|expire|reroute_timeout'
 ```
 
-In this release the fourteen new rows and the six rows that had survived
-were first run one at a time with scripts/mutant_run.sh. Their outcomes are
-listed in the following table. The whole table was then run by
-scripts/mutants_check.sh inside .ci/run on the RTL of this release. Four rows
-(M01, M03, M43 and M44) still named lines that a change of mr_ibuf_window had
-moved, so that run could not apply them, and it gave 35 killed, 2 proved
-equivalent and 1 waived. After their line numbers were moved (same old and
-new text), those four were run alone with scripts/mutant_run.sh and all four
-were killed by unit-ibuf.
+In the previous release the fourteen new rows and the six rows that had
+survived were first run one at a time with scripts/mutant_run.sh. Their
+outcomes are listed in the following table. In the CI run of that release
+four rows were not accounted for. Only the last rows of its log were kept,
+and the likely cause is the per-mutant limit of 900 s, which also covers
+the build of the unit testbench and was short beside the full-size build.
+The limit is now 2400 s, and every outcome line gives its time. In the
+.ci/run of this release the whole table gave 39 killed, 2 proved equivalent
+(M12 and M34, again after the ordered hold changed mr_col_alloc) and 1
+waived, in 2,990 s, and no test took longer than 438 s.
 
 | Row | Unit | Test or proof | Outcome |
 |---|---|---|---|
@@ -392,14 +392,15 @@ reason, and an entry that matches no point fails the target. The one entry
 holds the macro choice functions of mr_ram_1r1w, which only the synthesis
 build calls.
 
-The figures of the last `make coverage` run, on the RTL of this release with
-the directed cases described below, are listed in the following table. The
-run passed.
+The figures of the coverage entry of the last .ci/run, on the RTL of this
+release with the ordered hold across a bank swap and the directed cases
+described below, are listed in the following table. The run passed in 48
+minutes.
 
 | Figure | Target | Measured |
 |---|---|---|
-| Line points of rtl/ | 90 % | 98.6 % (547 of 555) |
-| Branch points of rtl/ | 90 % | 99.2 % (937 of 945) |
+| Line points of rtl/ | 90 % | 98.6 % (584 of 592) |
+| Branch points of rtl/ | 90 % | 99.2 % (969 of 977) |
 | Cover points of dv/cover_points.txt | every one hit | 25 of 25 hit |
 | Excluded | | 15 line and 11 branch points in mr_ram_1r1w |
 
@@ -408,17 +409,21 @@ below with their hits in that run.
 
 | Cover point | Checker | Case | Hits |
 |---|---|---|---|
-| c_swap_mid_route | mr_route_chk | Bank swap selected while a head reads its tables | 3 |
-| c_trunc_down | mr_rx_chk | Input link down mid-packet | 155 |
-| c_out_down_mid_packet | mr_tx_chk | Output link down with a packet open on the link | 43 |
-| c_age_tie | mr_age_arb_chk | Two requesters at the saturated age | 11,967 |
-| c_credit_zero_race | mr_tx_chk | Charge that empties a counter in the cycle a credit returns to it | 668 |
-| c_draw_source | mr_route_chk | Valiant draw of the source group, stepped over | 291,348 |
-| c_draw_destination | mr_route_chk | Valiant slot holding the head's destination group | 3,750 |
+| c_swap_mid_route | mr_route_chk | Bank swap selected while a head reads its tables | 11 |
+| c_trunc_down | mr_rx_chk | Input link down mid-packet | 157 |
+| c_out_down_mid_packet | mr_tx_chk | Output link down with a packet open on the link | 33 |
+| c_age_tie | mr_age_arb_chk | Two requesters at the saturated age | 11,970 |
+| c_credit_zero_race | mr_tx_chk | Charge that empties a counter in the cycle a credit returns to it | 837 |
+| c_draw_source | mr_route_chk | Valiant draw of the source group, stepped over | 301,760 |
+| c_draw_destination | mr_route_chk | Valiant slot holding the head's destination group | 3,732 |
 
 The other 18 cover points are the review findings R1, R4, R6 to R12, S1 and
 S2 of doc/design_review.rst and the error interrupt, each named in
-dv/cover_points.txt.
+dv/cover_points.txt. The three cover points of the ordered hold
+(c_order_held, c_order_busy, c_order_tail_down) are not in that list yet,
+and the run only notes them. The 8 line and 8 branch points that this run
+misses are those of the table below, with line numbers of the RTL with the
+hold.
 
 A run on the RTL of this release before the directed cases below missed
 8 line and 12 branch points, against 5 line and 9 branch points in an earlier
@@ -450,8 +455,8 @@ one of them can be reached by design.
 
 | File | Lines | Points | Reason |
 |---|---|---|---|
-| mr_col_alloc.sv | 151 to 156 | 3 line, 3 branch | Arms of credit_spare, each ending in a return |
-| mr_csr.sv | 310 to 312 | 2 line, 2 branch | Arms of global_mapped, each ending in a return |
+| mr_col_alloc.sv | 154 to 159 | 3 line, 3 branch | Arms of credit_spare, each ending in a return |
+| mr_csr.sv | 316 to 318 | 2 line, 2 branch | Arms of global_mapped, each ending in a return |
 | mr_csr_adapt.sv | 66 to 68 | 2 line, 2 branch | Arms of mapped, each ending in a return |
 | mr_col_load.sv | 85 | 1 branch | First arm of lane_flits, ending in a return |
 | mr_csr_adapt.sv | 118 | 1 line | CONG_SEL_HI loop body, which runs only for ports 32 to 63 and therefore only at TILE_DIM 8, a size that make coverage does not build |
