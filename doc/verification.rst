@@ -1,0 +1,494 @@
+=====================================
+miri-rtr Verification
+=====================================
+
+1 Testbenches
+=============
+
+1.1 Top-level testbench
+-----------------------
+
+The top-level testbench is a C++ harness around the Verilator model of
+mr_top, placed in ``dv/tb``. Every port has a link layer with a sending and a
+receiving neighbor. The receiving neighbor returns credits after a
+programmable link delay and can put a congestion field on its credit
+messages. Registers are written and read by an AXI4-Lite master that checks
+the protocol. The transaction-level reference model (``dv/tb/model.cpp``)
+gives the legal output ports and VCs of every packet, and the scoreboard
+checks each packet that leaves against it.
+
+The testbench is built for TILE_DIM 2, 4 or 8 by ``dv/tb/build.sh`` (the
+Implementation document, section 3). ``dv/tb/run.sh TILE_DIM TEST SEED`` runs
+one test, with every variable of the model started from a random value
+(``+verilator+rand+reset+2``). ``dv/tb/model_test.sh`` runs the self-test of
+the reference model on its own.
+
+1.2 Unit testbenches
+--------------------
+
+The units that are hardest to reach from the ports have testbenches of their
+own in ``dv/unit``. They are listed in the following table with the sizes
+that the test list builds.
+
+=========  ==========================================  ==========
+Entry      Units                                       TILE_DIM
+=========  ==========================================  ==========
+unit-rx    mr_rx, with the route pipeline              2
+unit-ibuf  mr_ibuf                                     2
+unit-tile  mr_tile                                     2 and 4
+unit-col   mr_col, with mr_tx                          2 and 4
+unit-csr   mr_csr                                      2 and 4
+=========  ==========================================  ==========
+
+1.3 Checkers
+------------
+
+Assertions and cover points sit in bound checker modules in ``rtl/chk``,
+which every build of the testbench includes. Each checker keeps the history
+of a per-port or per-VC property in its own flops.
+
+Note that Verilator 5.052 keeps one history per module for each operand text
+of $past, $stable, $changed, $rose and $fell and for the antecedent of a
+one-cycle ``|=>``. A copy of such a property in a generate block, whose
+operands name only signals declared inside that block, therefore reads the
+history of the first copy. Every checker was audited for this form, backed by
+a standalone Verilator test of it, and no property is written that way.
+
+2 Test list
+===========
+
+2.1 Runner and known failures
+-----------------------------
+
+``make ci`` runs ``dv/tests.txt`` with ``scripts/run_tests.sh`` and ends with
+the line ``N passed, N failed``. Each line of the list holds a unique name
+and the command that runs the entry. The runner starts JOBS entries at once
+in list order, so the full-size build starts first and overlaps the rest. The
+default of 4 fits the 24 GB and 8 cores of the development machine. The
+options of an entry are listed in the following table.
+
+============  ===============================================================
+Option        Effect
+============  ===============================================================
+timeout=N     Limit of N seconds, counted from the start of the entry, in
+              place of the default of 600 s
+needs=NAME    The entry waits until NAME has passed, and is counted as
+              failed without running when NAME fails
+alone         No other entry runs beside it
+============  ===============================================================
+
+Every entry writes ``build/tests/NAME.log``. TEST_FILTER (a regular
+expression) selects entries by name, together with the builds they need.
+
+A failing test that stays in the list is named in ``dv/known_failures.txt``
+with its reason. Such a test is reported as known-fail and does not fail the
+run, and a listed test that passes is reported as removable. An entry of the
+file without a reason fails the run. The file holds no test in this release.
+
+2.2 Entries
+-----------
+
+The entries of the list are grouped in the following table, in the order in
+which they start.
+
+=====================  ======================================================
+Group                  Entries
+=====================  ======================================================
+Testbench builds       verilate-td8 (alone), build-td8, build-td2, build-td4
+Checks                 mutants, coverage, formal, lint, elab
+Unit testbenches       unit-rx, unit-ibuf, unit-col, unit-csr, unit-tile
+Reference model        tb-model
+Full size              top8-smoke
+TILE_DIM 4             top4-directed, top4-smoke, top4-random,
+                       top4-hotspot-late
+TILE_DIM 2             40 entries, including seed variants of random,
+                       in-down, out-down, credit-cross and credit-shared,
+                       and the adaptive routing and congestion tests with one
+                       endpoint, one local and two global ports
+=====================  ======================================================
+
+The directed test sends every phase and level from every input to every
+output at TILE_DIM 2 and 4, and between six inputs and six outputs drawn at
+random at full size, in each of its five role layouts. All inputs send at
+once. A packet that may be dropped waits at the front of its VC while the
+error log might have no room for its event. The testbench reads the log on
+the interrupt while traffic runs, so every drop is matched to its own entry.
+Most packets of this test are dropped, and each entry takes a data read and a
+pop, so the log sets the pace of the test.
+
+The smoke test sends one packet from every input to every output, then two
+unroutable heads from every input. Two special endpoint table entries point
+at outputs 62 and 63 at full size. From TILE_DIM 4 on, the burst overflows
+the error log, and the testbench takes the lost entries from the counters.
+The drop and error counters of each port, less its entries in the log, must
+add up to the lost count of ERRLOG_STATUS. A packet that was not delivered
+must be explained by a logged event or by a drop that the counters hold
+beyond the log, or the test fails.
+
+2.3 Tests past their target
+---------------------------
+
+top4-directed passed with seed 1 in 92,552 cycles and 10.5 minutes of CPU
+time (27 minutes of wall time on the loaded machine), against a target of
+5 minutes. 15,226 of its 20,594 packets are dropped. Reading an entry takes
+about five cycles, because the data read and the pop must follow each other,
+so the log sets a floor of about 70,000 cycles and the testbench alone
+cannot meet the target. Before all inputs sent at once, the test had not
+finished after 21 minutes of CPU time.
+
+top8-directed is not in the list. With this testbench on the RTL before the
+ordered hold across a bank swap, it passed with seed 1 in 21,440 cycles,
+29.6 minutes of CPU time and 43 minutes of wall time on the loaded machine,
+against its target of 15 minutes. After the 51 to 62-minute full-size build,
+that run time would bring CI near its limit of 120 minutes.
+
+3 Full-size runs
+================
+
+The requirement figures are measured by the perf targets of the Makefile,
+each of which runs one test of the full-size testbench with seed 1. Their
+definitions are those of the Interface Specification, section 11. A
+full-size model simulates only a few cycles per second, so these targets
+are not in the test list. The figures of the README were taken at 7 to 13
+cycles per second on a loaded machine, and perf-uniform, perf-adaptive and
+perf-hotspot took 58 to 76 minutes each. An earlier full-size build ran at
+about 20 to 30 cycles per second.
+
+With GNT_CAP at 27, the reset value of the first plan, make perf-uniform
+accepted 0.842 of port capacity (an earlier revision, seed 1). The reset
+value was then raised to 54 (the Microarchitecture document, section 3.2),
+which gave 0.925.
+
+``make perf-hotspot-late`` runs the hot spot of ``make perf-hotspot`` with
+the last input held back for 5,000 cycles, after which it also sends 9-flit
+packets to the hot output. Every head, and the first head of the late input
+on its own, must leave within 9 cycles per other sender plus GNT_CAP plus 28
+cycles, which is 640 cycles at full size. The full-size run took 43,393
+cycles and 68 minutes. The same test runs at the reduced sizes, and seed 1
+gave the results in the following table. Seeds 2 and 3 give the same
+figures at TILE_DIM 4.
+
+=================  =======  ======  ======================  ===========  ===========  ======
+Entry              Senders  Bound   Late input, first head  Late input,  Other        Result
+                                                            longest      inputs,
+                                                                         longest
+=================  =======  ======  ======================  ===========  ===========  ======
+top2-hotspot-late  3        100     78, behind 8 heads      78           36           pass
+top4-hotspot-late  15       208     186, behind 20 heads    186          144          pass
+=================  =======  ======  ======================  ===========  ===========  ======
+
+All values are in cycles. At TILE_DIM 2 the test cannot tell the fixed ages
+of review finding S3 from ages that start at window entry. The four-packet
+windows of the two other senders hold no more packets than GNT_CAP and one
+packet per sender, so both give about the same wait. At TILE_DIM 4 the
+difference shows. While packets carried the time since window entry into
+the tile switch and the output arbiter, the first head of the late input was
+granted in its turn, then lost the output arbiter to 8 packets granted after
+it and waited 257 cycles behind 28 heads.
+
+4 Unit budgets and rates
+========================
+
+The unit tests measure the cycle budgets of the Microarchitecture document,
+section 4, and the rates that the row bus and the lanes must reach. Their
+figures are listed in the following table.
+
+==============================================  ==============  ==============  =========
+Figure                                          Budget          Measured        Entry
+==============================================  ==============  ==============  =========
+mr_ibuf route result to request                 2 cycles        2 cycles        unit-ibuf
+mr_ibuf grant to first flit                     3 cycles        3 cycles        unit-ibuf
+mr_ibuf intake to row bus, read engine waiting  4 cycles        4 cycles        unit-ibuf
+mr_ibuf row buffer room return to head on the   3 cycles        3 cycles        unit-ibuf
+row bus
+mr_ibuf row bus rate, two VCs backlogged,       0.95 flit per   1.00            unit-ibuf
+1 to 9 flits                                    cycle
+mr_ibuf row bus rate, one VC backlogged,        0.95 flit per   1.00            unit-ibuf
+1 to 9 flits                                    cycle
+mr_ibuf one flow under the lane timing,         0.5 flit per    0.502 and       unit-ibuf
+1-flit packets, one class and both classes      cycle           0.915
+mr_ibuf one flow under the lane timing,         0.9 flit per    0.987           unit-ibuf
+2 to 9 flits, lower of one class and both       cycle
+classes
+mr_tile request to lane                         2 cycles        2 cycles        unit-tile
+mr_tile row buffer to column channel, lone      2 cycles        2 cycles        unit-tile
+head
+mr_col lane to grant                            2 cycles        2 cycles        unit-col
+mr_col column buffer to mr_tx                   2 cycles        2 cycles        unit-col
+mr_tx output register                           1 cycle         1 cycle         unit-col
+==============================================  ==============  ==============  =========
+
+At the top level, one flow from one input to one output VC reaches 0.50 of
+the link rate with 1-flit packets on one class and 0.88 on both, and at
+least 0.99 with 2 to 9 flits (top2-flow). The 1-flit figure is the most that
+a lane granted two requests every four cycles allows.
+
+5 Coverage
+==========
+
+5.1 Method
+----------
+
+``make coverage`` (``scripts/coverage.sh``) measures line, branch and cover
+point coverage of the RTL in its own build folder, ``build/cov``. It builds
+the top-level testbench at TILE_DIM 2 from ``dv/tb/tb.f`` and the five unit
+testbenches at the sizes of the test list, with ``--coverage-line
+--coverage-user``. It then reruns the unit testbenches and every top2 entry
+of the test list, each writing its own data file. The files of the passing
+tests are merged with verilator_coverage, and every file of ``rtl/`` except
+the checkers is reported. A known failure is run and reported, but its data
+is left out. Annotated sources are written to ``build/cov/annotate``.
+
+Verilator 5.052 places a line point on every block of statements and on
+every arm of an if, else if, else or case item. It places a branch point on
+the implicit else of an if without an else and on both arms of a conditional
+operator. The line figure counts every line point. The branch figure counts
+the decision arms, which are the line points of if, else if, else and case
+items together with every branch point. A point is counted once per source
+location, summed over instances and parameter sets, and is hit at a count of
+1 or more.
+
+The target fails when the line or branch figure is below 90 %, when a cover
+point of ``dv/cover_points.txt`` is missed or absent, when a test that is not
+a known failure fails, or when a tool step fails. Lines that cannot be
+reached by design are listed with their reason in
+``dv/coverage_exclusions.txt``, and an entry that matches no point fails the
+target. The one entry holds the macro choice functions of mr_ram_1r1w, which
+only the synthesis build calls.
+
+Verilator puts no point on a continuous assignment, so mr_top, mr_ibuf,
+mr_tile, the interfaces and the package carry no points. Expression, toggle
+and FSM coverage were not measured.
+
+5.2 Figures
+-----------
+
+The coverage entry of the last ``.ci/run`` ran on the RTL of this release,
+with the ordered hold across a bank swap and the directed cases of
+section 5.4, and passed in 48 minutes. Its figures are listed in the
+following table.
+
+==================================  ==============  ===========================
+Figure                              Target          Measured
+==================================  ==============  ===========================
+Line points of rtl/                 90 %            98.6 % (584 of 592)
+Branch points of rtl/               90 %            99.2 % (969 of 977)
+Cover points of cover_points.txt    every one hit   25 of 25
+Excluded                                            15 line and 11 branch
+                                                    points in mr_ram_1r1w
+==================================  ==============  ===========================
+
+An earlier run of make coverage took 32 minutes with the TILE_DIM 2 build of
+the run before it, and that run took 84 minutes with its own build, both
+beside other builds.
+
+5.3 Cover points
+----------------
+
+The seven cover points of the corner cases in the requirements are listed in
+the following table with their hits in that run.
+
+=======================  ==============  ==================================  =======
+Cover point              Checker         Case                                Hits
+=======================  ==============  ==================================  =======
+c_swap_mid_route         mr_route_chk    Bank swap selected while a head     11
+                                         reads its tables
+c_trunc_down             mr_rx_chk       Input link down mid-packet          157
+c_out_down_mid_packet    mr_tx_chk       Output link down with a packet      33
+                                         open on the link
+c_age_tie                mr_age_arb_chk  Two requesters at the saturated     11,970
+                                         age
+c_credit_zero_race       mr_tx_chk       Charge that empties a counter in    837
+                                         the cycle a credit returns to it
+c_draw_source            mr_route_chk    Valiant draw of the source group,   301,760
+                                         stepped over
+c_draw_destination       mr_route_chk    Valiant slot holding the head's     3,732
+                                         destination group
+=======================  ==============  ==================================  =======
+
+The other 18 cover points of the list cover the review findings R1, R4, R6
+to R12, S1 and S2 of the Design Review, sections 1 and 2, and the error
+interrupt. The three cover points of the ordered hold (c_order_held,
+c_order_busy and c_order_tail_down) are not in the list yet, and the run
+only notes them.
+
+5.4 Directed cases and missed points
+------------------------------------
+
+Four branch points could be reached and were missed by an earlier run, so
+unit-rx and unit-col were given one directed case for each. All of them
+pass.
+
+- unit-rx sends a tail that overflows its pool while the head of its packet
+  waits in the hold register behind the truncation of the packet before it.
+  It expects POOL_OVF and the held head closed as the tail (mr_rx.sv
+  line 273).
+- unit-rx keeps a packet open for 70,000 cycles with RX_TIMEOUT at 0, past
+  the 16-bit intake timer, and expects no TRUNC_TIMEOUT. It then opens a
+  second packet, waits as long, writes RX_TIMEOUT 0xFFFF and expects
+  TRUNC_TIMEOUT within four cycles (mr_rx.sv line 423).
+- unit-col returns 15 excess credits every cycle while the old packets of a
+  link drop are discarded, at TILE_DIM 2 and 4. It fails unless an overflow
+  that meets an EPOCH_DISCARD event is held in the pending slot and logged
+  after the overflows stop, and it keeps the count checks of both events
+  (mr_tx.sv lines 338 and 344).
+
+The points that the run still misses are listed in the following table,
+with the line numbers of the RTL with the ordered hold. None is excluded,
+because each of them can be reached by design.
+
+================  ==========  ================  ================================
+File              Lines       Points            Reason
+================  ==========  ================  ================================
+mr_col_alloc.sv   154 to 159  3 line, 3 branch  Arms of credit_spare, each
+                                                ending in a return
+mr_csr.sv         316 to 318  2 line, 2 branch  Arms of global_mapped, each
+                                                ending in a return
+mr_csr_adapt.sv   66 to 68    2 line, 2 branch  Arms of mapped, each ending in
+                                                a return
+mr_col_load.sv    85          1 branch          First arm of lane_flits,
+                                                ending in a return
+mr_csr_adapt.sv   118         1 line            CONG_SEL_HI loop body, which
+                                                runs only for ports 32 to 63,
+                                                at TILE_DIM 8, which make
+                                                coverage does not build
+================  ==========  ================  ================================
+
+Verilator 5.052 does not count an arm that ends in a return inside a
+function. In a standalone test, a function of three such arms was called 16
+times, taking each arm 4 to 7 times, and none of its arms was counted. The
+same function with a result variable assigned in each arm and returned at
+the end had all three arms counted. The functions of the table are called in
+every evaluation of the blocks that use them, and the inputs that select
+each arm occur in the tests, although no other means counted the arms.
+credit_spare compares counters at zero (the returns at zero of unit-col) and
+counters of hundreds of credits with picks of 1 to 18 flits. The two
+decoders see mapped and unmapped offsets (top2-regs), and lane_flits sees
+idle lanes. credit_spare holds the first-stage credit compares of the
+allocator, which are new in this release.
+
+6 Mutant check
+==============
+
+6.1 Method
+----------
+
+Each row of ``dv/mutants.tsv`` is a one-line fault that
+``scripts/mutant_run.sh`` applies to a copy of the tree, never to ``rtl/``,
+before it runs the test named in the row. The row is killed when that test
+fails on the copy. A row whose test reads eqy is instead proved equivalent
+to the design by ``formal/mutants/ID.eqy``, and a row whose test reads waived
+is listed with its reason in ``dv/mutants_waived.txt``. At most two rows may
+be waived. ``scripts/mutants_check.sh`` runs the whole table and is the
+mutants entry of the test list.
+
+The limit of one row is 2400 s (MUTANT_TIMEOUT) and covers the build of the
+unit testbench as well as the test. Every outcome line gives its time. The
+earlier limit of 900 s was short beside the full-size build, and in one CI
+run four rows were not accounted for.
+
+The M34 proof feeds mr_col_load from lane registers that reset empty, as the
+tile lanes do (``formal/mutants/col_load_env.sv``), because the fault is only
+harmless when no lane is valid in the first cycle after reset.
+
+6.2 Draws
+---------
+
+``scripts/mutants_draw.sh`` draws the lines with shuf and takes each fault
+from a fixed list of operators. The seed of the first draw (M01 to M30) was
+not recorded. M31 to M44 were drawn with seed 2 by the command below, in
+which the pattern after a count keeps only the denial lines of the tile and
+the window. mr_cong has no control line, so mr_col_load took its control
+row.
+
+::
+
+   scripts/mutants_draw.sh 2 mr_cong:2 mr_col_load:3 mr_ibuf_free:3 mr_tx_metric:2 \
+     'mr_tile_slot:2:deny|cancel' 'mr_ibuf_window:2:deny|cancel|expire|reroute_timeout'
+
+M04 left the table when the four-request window removed its line.
+
+6.3 Outcomes
+------------
+
+In the ``.ci/run`` of this release the whole table of 42 rows gave 39
+killed, 2 proved equivalent (M12 and M34) and 1 waived (M24) in 2,990 s, and
+no test took longer than 438 s. M12 and M34 were proved again after the
+ordered hold changed mr_col_alloc.
+
+The new rows of the second draw and the rows that had survived before it
+were first run one at a time with ``scripts/mutant_run.sh``, on the RTL of
+the previous release. Their outcomes are listed in the following table.
+
+=====  ==============  ================  ==============================================
+Row    Unit            Test or proof     Outcome
+=====  ==============  ================  ==============================================
+M07    mr_tile_slots   unit-tile         Killed, a grant return VC arbiter moves its
+                                         pointer for a grant that stays
+M12    mr_col_alloc    eqy               Proved equivalent
+M21    mr_csr_rrarb    unit-csr          Killed at TILE_DIM 4, one of fifteen events
+                                         from three ports of a row is lost
+M24    mr_route        waived            Waived, the extra read only reaches results
+                                         that are not valid
+M30    mr_vcsel        unit-rx           Killed by the level table test, an output
+                                         with role off gives NO_LEVEL
+M31    mr_cong         top2-cong-field   Killed, metric copy assertion
+M32    mr_cong         top2-cong-field   Killed, field assertion
+M33    mr_col_load     unit-col          Killed
+M34    mr_col_load     eqy               Proved equivalent
+M35    mr_col_load     unit-col          Killed
+M36    mr_ibuf_free    unit-ibuf         Killed
+M37    mr_ibuf_free    unit-ibuf         Killed
+M38    mr_ibuf_free    unit-ibuf         Killed
+M39    mr_tx_metric    unit-col          Killed
+M40    mr_tx_metric    unit-col          Killed
+M41    mr_tile_slots   unit-tile         Killed
+M42    mr_tile_slot    unit-tile         Killed
+M43    mr_ibuf_window  unit-ibuf         Killed
+M44    mr_ibuf_window  unit-ibuf         Killed
+=====  ==============  ================  ==============================================
+
+7 Formal proofs
+===============
+
+``make formal`` runs the four SymbiYosys proofs of ``formal/proofs.txt``
+(arb-order, arb-wait, tx-credit and ibuf-free) and a cover of each, and is
+the formal entry of the test list with a limit of 900 s. Their properties,
+sizes, engines and assumptions, and what is not proved, are given in the
+Microarchitecture document, section 10.
+
+8 Lint and elaboration
+======================
+
+``make lint`` runs Verilator with -Wall and slang with -Werror on the builds
+at TILE_DIM 2, 4 and 8, with the bound checkers. Each waiver is placed in
+``rtl/lint_waivers.vlt`` with its reason. ``make elab`` reads the design into
+Yosys and fails on a latch, a combinational loop, or an undriven or multiply
+driven net.
+
+Because of the memory limit named in the known issues of the README, the
+whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4
+and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated
+alone at 8.
+
+9 Runs of this release
+======================
+
+One ``.ci/run`` in a fresh clone with an empty HOME, on the development
+machine and on the RTL of this release, ran every entry of the list and
+ended with 60 passed and 0 failed in 73 minutes, with no known failure. The
+full-size verilation took 13 minutes alone and the compile 42 minutes beside
+the other entries. The mutants, coverage and top4-directed entries took 50,
+48 and 9 minutes. Only documents changed after that run.
+
+top8-smoke passed with seed 1 in 6,838 cycles and 9.7 minutes of CPU time on
+a full-size model of the RTL of this release, with 112 log entries lost and
+taken from the counters.
+
+The following were not run in this release:
+
+- the requirement figures of the README on the RTL with the ordered hold,
+- top8-directed on the RTL with the ordered hold, and any other full-size
+  test outside the perf targets,
+- a test of the wait of unordered packets behind held ordered packets,
+- a proof of the wait bound at the level of a tile.
