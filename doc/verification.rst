@@ -315,9 +315,16 @@ only notes them.
 5.4 Directed cases and missed points
 ------------------------------------
 
-Four branch points could be reached and were missed by an earlier run, so
-unit-rx and unit-col were given one directed case for each. All of them
-pass.
+Before the directed cases below, make coverage on the RTL of this release
+missed 8 line and 12 branch points. An earlier run, on the RTL before the
+four-request window and the input age rule, missed 5 line and 9 branch
+points. The three line and three branch points added between the two are
+the arms of credit_spare, which holds the first-stage credit compares of the
+allocator (the Microarchitecture document, section 3.2), new in this
+release.
+
+Four of the missed branch points could be reached, so unit-rx and unit-col
+were given one directed case for each. All of them pass.
 
 - unit-rx sends a tail that overflows its pool while the head of its packet
   waits in the hold register behind the truncation of the packet before it.
@@ -333,9 +340,9 @@ pass.
   after the overflows stop, and it keeps the count checks of both events
   (mr_tx.sv lines 338 and 344).
 
-The points that the run still misses are listed in the following table,
-with the line numbers of the RTL with the ordered hold. None is excluded,
-because each of them can be reached by design.
+The points that the CI run of section 5.2 still misses are listed in the
+following table, with the line numbers of the RTL with the ordered hold. None
+is excluded, because each of them can be reached by design.
 
 ================  ==========  ================  ================================
 File              Lines       Points            Reason
@@ -364,8 +371,7 @@ each arm occur in the tests, although no other means counted the arms.
 credit_spare compares counters at zero (the returns at zero of unit-col) and
 counters of hundreds of credits with picks of 1 to 18 flits. The two
 decoders see mapped and unmapped offsets (top2-regs), and lane_flits sees
-idle lanes. credit_spare holds the first-stage credit compares of the
-allocator, which are new in this release.
+idle lanes.
 
 6 Mutant check
 ==============
@@ -384,8 +390,9 @@ mutants entry of the test list.
 
 The limit of one row is 2400 s (MUTANT_TIMEOUT) and covers the build of the
 unit testbench as well as the test. Every outcome line gives its time. The
-earlier limit of 900 s was short beside the full-size build, and in one CI
-run four rows were not accounted for.
+CI run of the previous release did not account for four rows, and only the
+last rows of its log were kept. The likely cause was the earlier limit of
+900 s, which was short beside the full-size build.
 
 The M34 proof feeds mr_col_load from lane registers that reset empty, as the
 tile lanes do (``formal/mutants/col_load_env.sv``), because the fault is only
@@ -406,7 +413,8 @@ row.
    scripts/mutants_draw.sh 2 mr_cong:2 mr_col_load:3 mr_ibuf_free:3 mr_tx_metric:2 \
      'mr_tile_slot:2:deny|cancel' 'mr_ibuf_window:2:deny|cancel|expire|reroute_timeout'
 
-M04 left the table when the four-request window removed its line.
+M04, which was also waived, left the table when the four-request window
+removed its line.
 
 6.3 Outcomes
 ------------

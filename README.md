@@ -50,7 +50,8 @@ one 425 MHz clock and is configured over a 32-bit AXI4-Lite port.
   buffers and an 8 x 8 subswitch with age arbiters.
 - Per-output credit allocator with blackout, two-request grants, a cap on
   granted and unsent flits (GNT_CAP), drop grants and an epoch across link
-  drops.
+  drops, tested in its own testbench (unit-col) and the top-level credit
+  tests.
 - Congestion metric of every output from its granted, waiting and missing
   flits and the neighbor's field, carried to every input in two register
   stages, and a congestion field on every credit message, with count-0
