@@ -739,4 +739,185 @@ void test_swap_down(Harness& h) {
   h.finish();
 }
 
+// ----------------------------------------------------------------------------
+// Held ordered packets filling the request window of their input VC
+// ----------------------------------------------------------------------------
+// Packets queued behind the held ones on the same input VC cannot enter the
+// window, so none of them may leave before the old output has drained.
+void test_hold_window(Harness& h) {
+  config_switch(h, kAllEndpoints);
+  set_neighbor_delays(h);
+  const int in = 0;
+  const int a = 1;
+  const int b = 2;
+  const int c = 3;
+  const int endpoint = 24;
+  const int old_count = 2;
+  const int window_places = 8;
+  const int late_ordered = 2;
+  const int late_per_output = 3;
+  const int other_count = 4;
+  const uint64_t stall = 1500;
+  h.cfg.bank[1].ep[endpoint].port = uint8_t(a);
+  h.cfg.bank[0].ep[endpoint].port = uint8_t(b);
+  FlowWatch w(h);
+  int f = w.add(in, endpoint, 0);
+  h.start();
+  h.program_bank(0);
+  h.sb.keep_delivered = true;
+
+  // head and tail of the unordered packets
+  struct Seen {
+    int port = -1;
+    uint64_t head = 0;
+    uint64_t tail = 0;
+  };
+  std::map<uint32_t, Seen> loose;
+  auto head_chain = h.sb.on_head_out;
+  auto tail_chain = h.sb.on_tail_out;
+  h.sb.on_head_out = [&, head_chain](const Expect& e, int port) {
+    head_chain(e, port);
+    auto it = loose.find(e.id);
+    if (it == loose.end()) return;
+    it->second.port = port;
+    it->second.head = h.cycle;
+  };
+  h.sb.on_tail_out = [&, tail_chain](const Expect& e, int port) {
+    tail_chain(e, port);
+    auto it = loose.find(e.id);
+    if (it != loose.end()) it->second.tail = h.cycle;
+  };
+  auto send_loose = [&](int out, int cls, std::vector<uint32_t>& ids) {
+    TxPacket p = eject_packet(h, in, out, cls, h.rng.range(0, 8));
+    ids.push_back(p.id);
+    loose[p.id] = Seen();
+    h.send(in, std::move(p));
+  };
+
+  // old-bank packets of the flow, held at a stalled output
+  bool stalled = true;
+  h.rx[a].ready_fn = [&stalled](uint64_t) { return !stalled; };
+  for (int k = 0; k < old_count; ++k) w.send(f, h.rng.range(0, 2));
+  h.run_until([&] { return h.tx[in].idle(); }, 2000, "the old-bank packets sent");
+  h.run(200);
+
+  // swap, so the flow moves to the new output
+  FlowWatch::Swap sw;
+  sw.old_port = {a};
+  sw.new_port = {b};
+  if (select_bank(h, 0, &sw) != reg::kOkay) error("BANK_CTRL write refused");
+  w.add_swap(sw);
+
+  // Held packets fill the window and later ones queue behind them on VC 0.
+  // The unordered packet sent after the seventh held one still has a window
+  // place, so it must leave while the output is stalled.
+  std::vector<uint32_t> held;
+  std::vector<uint32_t> early;
+  for (int k = 0; k < window_places; ++k) {
+    if (k == window_places - 1) send_loose(c, 0, early);
+    held.push_back(w.send(f, h.rng.range(0, 8)));
+  }
+  std::vector<uint32_t> late_ids;
+  std::vector<uint32_t> late_flow;
+  for (int k = 0; k < late_per_output; ++k) {
+    send_loose(c, 0, late_ids);
+    send_loose(b, 0, late_ids);
+    if (k < late_ordered) late_flow.push_back(w.send(f, h.rng.range(0, 8)));
+  }
+
+  // unordered packets of the same input on VC 4 are not behind the window
+  std::vector<uint32_t> others;
+  for (int k = 0; k < other_count; ++k) send_loose(c, 1, others);
+  h.run_until([&] { return h.tx[in].idle(); }, 2000, "the new packets sent");
+  uint64_t all_sent = h.cycle;
+
+  // stall, with the done bit clear
+  h.run(stall);
+  uint32_t ctrl = h.read_ok(reg::kBankCtrl);
+  if (ctrl & reg::kBankDone)
+    error("BANK_CTRL reads 0x%x with old-bank packets held at output %d", ctrl, a);
+  int late_out = 0;
+  for (uint32_t id : late_ids)
+    if (loose[id].head) ++late_out;
+  for (uint32_t id : held)
+    if (w.packet(id).leaves) ++late_out;
+  for (uint32_t id : late_flow)
+    if (w.packet(id).leaves) ++late_out;
+  if (late_out)
+    error("%d packets of input %d VC 0 behind the swap left while output %d was stalled",
+          late_out, in, a);
+  int others_out = 0;
+  for (uint32_t id : others)
+    if (loose[id].tail) ++others_out;
+  if (others_out != other_count)
+    error("%d of %d unordered packets of input %d VC 4 left while output %d was stalled",
+          others_out, other_count, in, a);
+  for (uint32_t id : early)
+    if (!loose[id].tail)
+      error("unordered packet %u in the window of input %d VC 0 did not leave while output %d "
+            "was stalled",
+            id, in, a);
+
+  // release the old output
+  stalled = false;
+  uint64_t release = h.cycle;
+  const FlowWatch::Flow& fl = w.flow(f);
+  h.run_until([&] {
+    for (uint32_t id : fl.ids)
+      if (!w.packet(id).tail) return false;
+    for (uint32_t id : late_ids)
+      if (!loose[id].tail) return false;
+    return true;
+  }, 4000, "every packet of input 0 to leave");
+  uint64_t done_at = wait_done(h, 2000, "swap");
+
+  // old packets on the old output, all others after its last tail
+  uint64_t old_tail = 0;
+  for (int i = 0; i < old_count; ++i) {
+    const FlowWatch::Sent& s = w.packet(fl.ids[size_t(i)]);
+    if (s.leaves && s.port != a)
+      error("old-bank packet %u leaves on output %d, expected %d", s.id, s.port, a);
+    old_tail = std::max(old_tail, s.tail);
+  }
+  uint64_t first_new = ~0ULL;
+  uint64_t last_new = 0;
+  for (size_t i = size_t(old_count); i < fl.ids.size(); ++i) {
+    const FlowWatch::Sent& s = w.packet(fl.ids[i]);
+    if (!s.leaves) continue;
+    if (s.port != b) error("new-bank packet %u leaves on output %d, expected %d", s.id, s.port, b);
+    if (s.head <= old_tail)
+      error("ordered packet %u leaves at %llu, before the last old-bank tail at %llu", s.id,
+            (unsigned long long)s.head, (unsigned long long)old_tail);
+    first_new = std::min(first_new, s.head);
+    last_new = std::max(last_new, s.head);
+  }
+  uint64_t first_late = ~0ULL;
+  for (uint32_t id : late_ids) {
+    const Seen& s = loose[id];
+    if (!s.head) continue;
+    if (s.head <= old_tail)
+      error("unordered packet %u leaves output %d at %llu, before the last old-bank tail at %llu",
+            id, s.port, (unsigned long long)s.head, (unsigned long long)old_tail);
+    first_late = std::min(first_late, s.head);
+  }
+  if (first_new != ~0ULL && first_new - old_tail > kResumeBound)
+    error("flow resumes on output %d %llu cycles after output %d is empty, bound %llu", b,
+          (unsigned long long)(first_new - old_tail), a, (unsigned long long)kResumeBound);
+  if (done_at && done_at <= old_tail)
+    error("done bit read at %llu, before the last old-bank packet ended at %llu",
+          (unsigned long long)done_at, (unsigned long long)old_tail);
+  info("sent by %llu, unordered packet in the window out at %llu, output %d released at %llu, "
+       "last old tail %llu, first new head %llu, last new head %llu, first unordered head "
+       "behind the window %llu, done read at %llu",
+       (unsigned long long)all_sent, (unsigned long long)loose[early[0]].head, a,
+       (unsigned long long)release, (unsigned long long)old_tail,
+       (unsigned long long)first_new, (unsigned long long)last_new,
+       (unsigned long long)first_late, (unsigned long long)done_at);
+
+  h.rx[a].ready_fn = nullptr;
+  w.check_flow(f);
+  w.check_inputs(h.P);
+  h.finish();
+}
+
 }  // namespace tb

@@ -45,6 +45,7 @@ void test_adaptive_swap(Harness& h);
 void test_swap_stall(Harness& h);
 void test_swap_twice(Harness& h);
 void test_swap_down(Harness& h);
+void test_hold_window(Harness& h);
 
 namespace {
 
@@ -90,6 +91,7 @@ const Entry kTests[] = {
     {"swap-stall", test_swap_stall},
     {"swap-twice", test_swap_twice},
     {"swap-down", test_swap_down},
+    {"hold-window", test_hold_window},
 };
 
 }  // namespace
