@@ -58,7 +58,7 @@ void AxiMaster::drive(AxiDrive& d, bool rst_n) {
   if (!wr_ && !wq_.empty()) {
     wr_ = wq_.front();
     wq_.pop_front();
-    aw_first_ = rng_->range(0, 2);
+    aw_first_ = order >= 0 ? order : rng_->range(0, 2);
   }
   if (!rd_ && !rq_.empty()) {
     rd_ = rq_.front();

@@ -34,6 +34,8 @@ class AxiMaster {
   double delay = 0.25;
   // Byte strobes driven with write data; the core ignores them.
   uint8_t strobe = 0xf;
+  // Write channel order: -1 random, 0 together, 1 address first, 2 data first.
+  int order = -1;
 
   std::shared_ptr<AxiOp> write(uint16_t addr, uint32_t data);
   std::shared_ptr<AxiOp> read(uint16_t addr);

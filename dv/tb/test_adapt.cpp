@@ -810,6 +810,31 @@ void test_regs_adapt(Harness& h) {
   for (const Reg& r : regs) expect_reg(h, r.addr, 0x12345 & r.mask, r.name);
   h.links_hold(true);
   h.reset(8);
+
+  // first cycle after reset: a read sees the reset value and a write is taken
+  const Reg& first = regs[0];
+  const Reg& second = regs[1];
+  const uint32_t pattern = 0x2a5 & second.mask;
+  h.axi.delay = 0.0;
+  h.axi.order = 0;
+  auto read_op = h.axi.read(first.addr);
+  auto write_op = h.axi.write(second.addr, pattern);
+  h.step();
+  if (!read_op->addr_ok || !write_op->addr_ok || !write_op->data_ok)
+    error("first cycle after reset: read taken %d, write address %d, data %d", read_op->addr_ok,
+          write_op->addr_ok, write_op->data_ok);
+  h.run_until([&] { return read_op->done && write_op->done; }, 100,
+              "the first accesses after reset");
+  if (read_op->resp != reg::kOkay || read_op->rdata != first.reset)
+    error("%s read in the first cycle after reset: answer %d data 0x%08x, expected 0x%08x",
+          first.name, read_op->resp, read_op->rdata, first.reset);
+  if (write_op->resp != reg::kOkay)
+    error("%s write in the first cycle after reset answered %d", second.name, write_op->resp);
+  h.axi.order = -1;
+  h.axi.delay = 0.25;
+  expect_reg(h, second.addr, pattern, second.name);
+  h.write_ok(second.addr, second.reset);
+
   for (const Reg& r : regs) expect_reg(h, r.addr, r.reset, r.name);
   h.finish();
 }

@@ -142,16 +142,32 @@ void test_core_reset(Harness& h) {
   for (int p = 0; p < P; ++p) h.link[p].react = hold;
   h.reset(6);
 
-  // first cycle after reset: an AXI read is taken, a flit is ignored
+  // first cycle after reset: an AXI read and write are taken, flits and
+  // credits are ignored
+  const uint32_t table_address = 0x001200a5;
   h.axi.delay = 0.0;
+  h.axi.order = 0;
   auto op = h.axi.read(reg::kId);
-  TxPacket pk = eject_packet(h, 1 % P, 0, 0, 0);
-  h.tx[0].raw = pk.flits[0];
+  auto write_op = h.axi.write(reg::kTblAddr, table_address);
+  for (int p = 0; p < P; ++p) {
+    TxPacket pk = eject_packet(h, (p + 1) % P, p, 0, 0);
+    h.tx[p].raw = pk.flits[0];
+    h.rx[p].schedule({h.cycle, 0, 1, 15, false});
+  }
   h.step();
   if (!op->addr_ok) error("AXI read not taken in the first cycle after reset");
-  h.run_until([&] { return op->done; }, 100, "the first read after reset");
+  if (!write_op->addr_ok || !write_op->data_ok)
+    error("AXI write not taken in the first cycle after reset (address %d, data %d)",
+          write_op->addr_ok, write_op->data_ok);
+  h.run_until([&] { return op->done && write_op->done; }, 100, "the first accesses after reset");
   if (op->resp != reg::kOkay || op->rdata != reg::kIdValue)
     error("first read after reset: resp %d data 0x%08x", op->resp, op->rdata);
+  if (write_op->resp != reg::kOkay) error("first write after reset answered %d", write_op->resp);
+  uint32_t readback = h.read_ok(reg::kTblAddr);
+  if (readback != table_address)
+    error("TBL_ADDR reads 0x%08x after the first-cycle write of 0x%08x", readback,
+          table_address);
+  h.axi.order = -1;
   h.axi.delay = 0.25;
 
   // ports stay down while link_up has not been seen low
@@ -177,6 +193,12 @@ void test_core_reset(Harness& h) {
   for (int p = 0; p < P; ++p)
     if (h.read_ok(reg::port_reg(p, reg::kCntFlitsIn)) != 0)
       error("port %d counts input flits before any was sent", p);
+
+  // A shared credit counted in the first cycle would let more than R + S
+  // flits through the probe of its output.
+  std::vector<int> outs;
+  for (int p = 0; p < P; ++p) outs.push_back(p);
+  probe_outputs(h, outs);
 
   TrafficOpts o2;
   o2.packets_per_port = P <= 4 ? 200 : 60;
