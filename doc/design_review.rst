@@ -270,9 +270,11 @@ the fix that the design then took.
        packets of the input VC wait for a window place while the eight
        places are held. A place kept for packets that are not held was not
        built, and the wait is listed as a known issue.
-     - No test covers it yet. A variant of top2-swap-stall with nine
-       packets of the flow and an unordered packet for a third output
-       would show it.
+     - top2-hold-window fills the window of VC 0 with eight held packets
+       while output 1 is stalled for 1,500 cycles. An unordered packet
+       that still has a window place leaves during the stall, and no
+       packet queued behind the eight leaves before the last old-bank
+       tail.
    * - O4
      - An upstream switch swaps and moves an ordered flow from a path that
        enters this core on input 1 to one that enters on input 2. The

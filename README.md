@@ -81,7 +81,7 @@ The following is built and tested in this release.
   its input VC are granted and every output reports the old bank's ordered
   packets gone, and BANK_CTRL refuses a swap until the previous one has
   drained (top2-bank-swap with seeds 1 to 40, top2-swap-stall,
-  top2-swap-twice, top2-swap-down).
+  top2-swap-twice, top2-swap-down, top2-hold-window).
 
 ## Documents
 
@@ -553,7 +553,7 @@ and in dv/known_failures.txt.
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
 | Tile-level wait bound not proved | The wait bound is proved for mr_age_arb alone. A proof at the level of mr_tile_switch or the mr_tile_slots lanes needs ages smaller than the 10 bits of the package and a harness for the room counters (doc/architecture.rst section 10.3). |
 | One mutant waived | M24 of dv/mutants.tsv is waived, with its reason in dv/mutants_waived.txt. It would need the route pipeline and mr_ibuf in one proof. M04, also waived before, left the table when the four-request window removed its line. |
-| Unordered packets behind held ordered packets | An ordered packet held across a bank swap keeps its place in the request window of its input VC. When eight held packets fill the window, later packets of that VC, ordered or not and for any output, wait until the old bank has drained, which lasts as long as the old output is held by out_ready (doc/design_review.rst, O3). No test shows the wait yet. |
+| Unordered packets behind held ordered packets | An ordered packet held across a bank swap keeps its place in the request window of its input VC. When eight held packets fill the window, later packets of that VC, ordered or not and for any output, wait until the old bank has drained, which lasts as long as the old output is held by out_ready (doc/design_review.rst, O3). top2-hold-window shows the wait. |
 | Order across a change of path beyond the core | The core keeps ordered packets in order from one input VC to its output links, also across its own bank swaps. It cannot order packets of a flow that arrive on different inputs after an upstream switch changed the flow's path, and a flow moved onto a shorter path beyond the core can be overtaken downstream (doc/interface.rst section 5.4, doc/design_review.rst, O4). Order at the destination across such a change needs the old path to drain first, which software or the endpoints must ensure. |
 | Hierarchical block ports | Verilator 5.052 copies element i of an unpacked array port of a hierarchical block from word i of the DPI vector instead of word i times the element size when the element has more than one packed dimension, and gives no warning. The lane port of mr_col_load is such a port, so as a block it read the lanes of tile row 1 from the wrong bits, which changed its waiting term and the output metric. This, and not an RTL race, is why the build with mr_col_out, mr_col_load, mr_rx_event and mr_tx_metric as blocks took a different number of cycles. With this release it runs top2-random seed 1 in 12,132 cycles against the 12,280 of a flat build, and the first difference on the core's ports is the congestion field of the credit messages in cycle 1,195. The unit testbench of dv/unit/col, built with mr_col_out, mr_col_load and mr_tx_metric as blocks, fails in cycle 119 on the metric, because the waiting term misses a lane that tile row 1 shows. A small standalone design shows the same fault for input and output ports, and none for an element with one packed dimension. mr_col_load stays flat, and build.sh stops when a verilated block copies a port this way. |
 | Missing tests | top4-directed is in the test list. It passed with seed 1 in 92,552 cycles, 10.5 minutes of CPU time (27 minutes of wall time on the loaded machine), against a target of 5 minutes. Before all inputs sent at once, it had not finished after 21 minutes of CPU time. 15,226 of its 20,594 packets are dropped, and the testbench reads each of their entries from the error log in about five cycles (a data read and a pop, which must follow each other), so the log sets a floor of about 70,000 cycles and the target cannot be met by the testbench alone. top8-directed is not in the test list. With this testbench on the RTL before the ordered hold it passed with seed 1 in 21,440 cycles, 29.6 minutes of CPU time and 43 minutes of wall time on the loaded machine, against its target of 15 minutes, and after the 51 to 62-minute full-size build that run time would bring CI near its 120-minute limit. |
