@@ -410,11 +410,15 @@ module tb_col;
     end
   end
 
-  assign in_cr_valid = cr_valid_q || react;
-  assign in_cr_pool = react ? (react_pool == SHARED) : (cr_pool_q == SHARED);
-  assign in_cr_vc    = VC_BITS'(react ? ((react_pool == SHARED) ? 0 : react_pool)
+  // shared credit message in the first cycle after reset
+  bit first_cr = 1'b0;
+
+  assign in_cr_valid = cr_valid_q || react || first_cr;
+  assign in_cr_pool = first_cr || (react ? (react_pool == SHARED) : (cr_pool_q == SHARED));
+  assign in_cr_vc    = first_cr ? '0 : VC_BITS'(react ? ((react_pool == SHARED) ? 0 : react_pool)
       : ((cr_pool_q == SHARED) ? 0 : cr_pool_q));
-  assign in_cr_count = CR_COUNT_BITS'(react ? react_count : cr_count_q);
+  assign in_cr_count = first_cr ? CR_COUNT_BITS'(15) : CR_COUNT_BITS'(react ? react_count
+      : cr_count_q);
   assign in_cr_cong = cong_q;
 
   // --------------------------------------------------------------------------
@@ -1561,7 +1565,28 @@ module tb_col;
     defaults();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+
+    // first cycle after reset: the link is down, so a credit message is not
+    // counted and nothing is offered on either link
+    first_cr <= 1'b1;
+    fork
+      repeat (3) begin
+        @(posedge clk);
+        #1;
+        for (int q = 0; q < NUM_POOLS; q++) begin
+          if (counter(q) != 0) begin
+            fail($sformatf("pool %0d counter %0d after a credit message in the first cycle", q,
+                           counter(q)));
+          end
+        end
+        if (out_valid || out_cr_valid) begin
+          fail("output flit or credit message in the first cycles after reset");
+        end
+      end
+    join_none
+    @(posedge clk);
+    first_cr <= 1'b0;
+    repeat (2) @(posedge clk);
 
     // ------------------------------------------------------------------------
     // Zero-load latency

@@ -2311,8 +2311,17 @@ module tb_rx;
       foreach (switch_table[b][i]) switch_table[b][i] = '0;
       foreach (endpoint_table[b][i]) endpoint_table[b][i] = '0;
     end
+    // first cycle after reset: link_up is still high but was not seen low,
+    // so the port is down and the flit must be ignored
+    send_flit(0, head_flit(make_head(2, 0, 0, 2, 0, 0, 0, 0, 0)), 1, 1);
     running = 1'b1;
     rst_n   = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      tick();
+      if (wr.wr_valid || rtreq.valid || cfg.rx_ev.valid || cfg.rx_flit_in || crret.valid)
+        fail($sformatf("flit taken in the first cycle after reset (seen %0d cycles later)", i));
+    end
+    if (dir_q.size() != 0) fail("first-cycle flit not driven");
     test_link_reset();
     sender_on = 1'b1;
     tick(300);

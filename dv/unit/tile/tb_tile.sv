@@ -1308,7 +1308,18 @@ module tb_tile;
     rst_n  = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+
+    // first cycle after reset: every input requests and starts a packet,
+    // and the model checks that the tile takes them
+    set_knobs(100, 40, 100, 0, 70, 0, 0, 0, 0);
+    other_pct = 0;
     step();
+    for (int i = 0; i < TILE_DIM; i++) begin
+      if (!d_req_valid[i] || !d_flit_valid[i]) begin
+        fail($sformatf("input %0d: no request or flit in the first cycle after reset", i));
+      end
+    end
+    other_pct = 8;
 
     //        req grant pkt gap drain short len age hot
     set_knobs(30, 40, 30, 15, 70, 15, 0, 0, 20);
