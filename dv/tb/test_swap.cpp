@@ -764,7 +764,6 @@ void test_hold_window(Harness& h) {
   int f = w.add(in, endpoint, 0);
   h.start();
   h.program_bank(0);
-  h.sb.keep_delivered = true;
 
   // head and tail of the unordered packets
   struct Seen {
