@@ -68,7 +68,7 @@ one 425 MHz clock and is configured over a 32-bit AXI4-Lite port.
   counters, an error log and an interrupt.
 - Ordered flows kept in order across a bank swap, by holding the ordered
   packets of the new bank at their input until the old bank's ordered
-  packets have left (top2-bank-swap passed with seeds 1 to 40).
+  packets have left (top2-bank-swap passed with seeds 1 to 40, top2-hold-window).
 
 ## Measured results
 
@@ -105,7 +105,7 @@ Every item below is open.
 | Age arbiter wait bound is 2 (N - 1) grants | A requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds only once the waiting age has saturated (the Microarchitecture document, section 10.1). |
 | Tile-level wait bound not proved | The bound is proved for mr_age_arb alone, because a tile proof needs ages smaller than the 10 bits of the package and a harness for the room counters (the Microarchitecture document, section 10.3). |
 | One mutant waived | M24 would need the route pipeline and mr_ibuf in one proof (the Verification document, section 6). |
-| Unordered packets behind held ordered packets | Eight ordered packets held across a bank swap fill the window of their input VC, and later packets of that VC wait as long as out_ready holds the old output. No test shows the wait yet (the Design Review, section 3, O3). |
+| Unordered packets behind held ordered packets | Eight ordered packets held across a bank swap fill the window of their input VC, and later packets of that VC wait as long as out_ready holds the old output. top2-hold-window shows the wait (the Design Review, section 3, O3). |
 | Order across a change of path beyond the core | Packets of one flow that arrive on different inputs after an upstream path change cannot be ordered by the core, so software or the endpoints must let the old path drain first (the Interface Specification, section 5.4, and the Design Review, section 3, O4). |
 | Hierarchical block ports | Verilator 5.052 copies some unpacked array ports of a hierarchical block at the wrong word offset without a warning, so mr_col_load stays flat and build.sh stops on the fault (the Implementation document, section 3.2). |
 | Missing tests | top4-directed needs 10.5 minutes of CPU time against its target of 5, because the error log sets its pace, and top8-directed is not in the test list because of its run time (the Verification document, section 2.3). |
