@@ -39,6 +39,16 @@ if (($(diff rtl/mr_pkg.sv "$out/small/mr_pkg.sv" | grep -c '^>') != 2)); then
   fail "formal  IBUF_FLITS or SLOT_BITS not found in rtl/mr_pkg.sv"
 fi
 
+# tile package
+# The tile arbiters are proved with ages of 2 bits, which saturate after
+# three cycles. This copy differs from rtl/mr_pkg.sv in that line only.
+mkdir -p "$out/tile"
+sed -e 's/localparam int AGE_BITS = 10;/localparam int AGE_BITS = 2;/' \
+  rtl/mr_pkg.sv >"$out/tile/mr_pkg.sv"
+if (($(diff rtl/mr_pkg.sv "$out/tile/mr_pkg.sv" | grep -c '^>') != 1)); then
+  fail "formal  AGE_BITS not found in rtl/mr_pkg.sv"
+fi
+
 while read -r -u 3 name file task; do
   [[ -z $name || $name == \#* ]] && continue
   (($# == 0)) || [[ " $* " == *" $name "* ]] || continue

@@ -4,7 +4,9 @@
 
 module mr_tile_slots_chk
   import mr_pkg::*;
-(
+#(
+    localparam int WAIT_BOUND = 2 * (TILE_DIM - 1)
+) (
     input logic                          clk,
     input logic                          rst_n,
     input logic     [     TILE_BITS-1:0] col_id,
@@ -17,6 +19,7 @@ module mr_tile_slots_chk
     input logic     [REQ_COUNT_BITS-1:0] slot_count  [TILE_DIM][TILE_DIM][NUM_VCS],
     input logic     [REQ_COUNT_BITS-1:0] slot_granted[TILE_DIM][TILE_DIM][NUM_VCS],
     input logic     [      AGE_BITS-1:0] slot_age    [TILE_DIM][TILE_DIM][NUM_VCS],
+    input logic                          slot_masked [TILE_DIM][TILE_DIM][NUM_VCS],
     input logic                          slot_forward[TILE_DIM][TILE_DIM][NUM_VCS],
     input logic                          slot_direct [TILE_DIM][TILE_DIM][NUM_VCS],
     input logic                          slot_deny   [TILE_DIM][TILE_DIM][NUM_VCS]
@@ -158,6 +161,68 @@ module mr_tile_slots_chk
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Lane order and wait bound
+  // --------------------------------------------------------------------------
+  // A lane shows a request of the cycle before that is at least as old as
+  // every request then waiting in an unmasked slot of its output and VC. A
+  // waiting request sees at most WAIT_BOUND column grants of its lane to
+  // other inputs before its own.
+  for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_order_out
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      logic     [TILE_DIM-1:0] waiting;
+      logic     [TILE_DIM-1:0] waiting_q;
+      logic                    run_q;
+      logic                    lane_gnt;
+      mr_lane_t                shown;
+
+      assign shown    = lane[lo][v];
+      assign lane_gnt = cgnt_valid[lo] && (cgnt[lo].vc == VC_BITS'(v));
+
+      always_ff @(posedge clk) begin
+        run_q     <= rst_n;
+        waiting_q <= waiting;
+      end
+
+      a_lane_valid :
+      assert property (@(posedge clk) disable iff (!rst_n || !run_q)
+          shown.valid == (waiting_q != '0));
+
+      a_lane_shown :
+      assert property (@(posedge clk) disable iff (!rst_n || !run_q)
+          shown.valid |-> waiting_q[shown.in_local]);
+
+      for (genvar i = 0; i < TILE_DIM; i++) begin : g_in
+        logic [AGE_BITS-1:0] age_q;
+        logic [         3:0] others_q;
+
+        assign waiting[i] = (slot_count[i][lo][v] != slot_granted[i][lo][v]) &&
+            !slot_masked[i][lo][v];
+
+        always_ff @(posedge clk) begin
+          age_q <= slot_age[i][lo][v];
+          if (!rst_n || !waiting[i] || (lane_gnt && (cgnt[lo].in_local == TILE_BITS'(i)))) begin
+            others_q <= '0;
+          end else if (lane_gnt && (others_q != '1)) begin
+            others_q <= others_q + 1'b1;
+          end
+        end
+
+        a_lane_oldest :
+        assert property (@(posedge clk) disable iff (!rst_n || !run_q)
+            waiting_q[i] |-> shown.age >= age_q);
+
+        a_lane_age :
+        assert property (@(posedge clk) disable iff (!rst_n || !run_q)
+            shown.valid && (shown.in_local == TILE_BITS'(i)) |-> shown.age == age_q);
+
+        a_lane_wait :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            waiting[i] |-> others_q <= 4'(WAIT_BOUND));
+      end
+    end
+  end
+
 endmodule
 
 bind mr_tile_slots mr_tile_slots_chk u_mr_tile_slots_chk (
@@ -173,6 +238,7 @@ bind mr_tile_slots mr_tile_slots_chk u_mr_tile_slots_chk (
     .slot_count  (slot_count),
     .slot_granted(slot_granted),
     .slot_age    (slot_age),
+    .slot_masked (slot_masked),
     .slot_forward(slot_forward),
     .slot_direct (slot_direct),
     .slot_deny   (slot_deny)

@@ -6,13 +6,18 @@ module mr_tile_switch_chk
   import mr_pkg::*;
 #(
     localparam int NUM_BUFS   = TILE_DIM * NUM_CLASSES,
-    localparam int COUNT_BITS = $clog2(ROW_BUF_FLITS + 1)
+    localparam int COUNT_BITS = $clog2(ROW_BUF_FLITS + 1),
+    localparam int WAIT_BOUND = NUM_BUFS - 1
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
     input logic         [   NUM_BUFS-1:0]                buf_write,
     input logic         [   NUM_BUFS-1:0]                buf_pop,
     input logic         [ COUNT_BITS-1:0]                buf_count   [NUM_BUFS],
+    input logic         [   NUM_BUFS-1:0]                buf_ready,
+    input logic         [   NUM_BUFS-1:0]                buf_is_head,
+    input logic         [  TILE_BITS-1:0]                buf_lout    [NUM_BUFS],
+    input logic         [   LEN_BITS-1:0]                buf_length  [NUM_BUFS],
     input logic         [   NUM_BUFS-1:0][ AGE_BITS-1:0] buf_age,
     input logic         [   NUM_BUFS-1:0]                out_from    [TILE_DIM],
     input logic         [NUM_CLASSES-1:0][ROOM_BITS-1:0] out_room    [TILE_DIM],
@@ -125,6 +130,40 @@ module mr_tile_switch_chk
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Wait bound
+  // --------------------------------------------------------------------------
+  // A head with a saturated age that stays eligible sees at most WAIT_BOUND
+  // packets of other row buffers start on its output before its own.
+  for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_wait_out
+    logic [NUM_BUFS-1:0] elig;
+    logic [NUM_BUFS-1:0] start;
+
+    for (genvar b = 0; b < NUM_BUFS; b++) begin : g_buf
+      assign elig[b] = buf_ready[b] && buf_is_head[b] && (buf_lout[b] == TILE_BITS'(lo)) &&
+          (out_room[lo][b%NUM_CLASSES] > ROOM_BITS'(buf_length[b]));
+      assign start[b] = out_from[lo][b] && buf_is_head[b];
+    end
+
+    for (genvar b = 0; b < NUM_BUFS; b++) begin : g_watch
+      logic       counting;
+      logic [4:0] others_q;
+
+      assign counting = elig[b] && (buf_age[b] == AGE_MAX);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !counting || start[b]) begin
+          others_q <= '0;
+        end else if (((start & ~(NUM_BUFS'(1) << b)) != '0) && (others_q != '1)) begin
+          others_q <= others_q + 1'b1;
+        end
+      end
+
+      a_switch_wait :
+      assert property (@(posedge clk) disable iff (!rst_n) counting |-> others_q <= 5'(WAIT_BOUND));
+    end
+  end
+
 endmodule
 
 bind mr_tile_switch mr_tile_switch_chk u_mr_tile_switch_chk (
@@ -133,6 +172,10 @@ bind mr_tile_switch mr_tile_switch_chk u_mr_tile_switch_chk (
     .buf_write   (buf_write),
     .buf_pop     (buf_pop),
     .buf_count   (buf_count),
+    .buf_ready   (buf_ready),
+    .buf_is_head (buf_is_head),
+    .buf_lout    (buf_lout),
+    .buf_length  (buf_length),
     .buf_age     (buf_age),
     .out_from    (out_from),
     .out_room    (out_room),
