@@ -935,13 +935,19 @@ and of every alternate, is above its input rank.
 10 Formal proofs
 ================
 
-Three contracts of the design are proved with SymbiYosys at small sizes. The
+Five contracts of the design are proved with SymbiYosys at small sizes. The
 proof harnesses and sby files are placed in ``formal/`` and ``make formal``
 runs every proof in ``formal/proofs.txt``. It prints one line per proof and
 fails when a proof fails, is undecided, times out or cannot run. Each main
 property has a cover that shows its condition is reached, and each cover run
-also counts as a proof line. The whole run takes about two minutes on an idle
-machine, and no proof uses more than 70 MB. It is not part of ``make ci`` yet.
+also counts as a proof line. Without the tile proofs the run takes about two
+minutes on an idle machine, and no proof uses more than 70 MB. With them,
+``make formal`` passed all twelve lines in 17 minutes on a shared machine
+with a load average of 20 to 30, of which the four tile lines took 868 s and
+tile-lanes alone 600 s. An earlier run of tile-lanes, whose harness took the
+waiting flags from the lane arbiter rather than the slot counts, finished in
+63 s at a load of about 16. The idle time of the whole run has not been
+measured. Its largest process peaked at 450 MB. It is not part of ``make ci`` yet.
 
 The proofs are listed in the following table.
 
@@ -950,13 +956,21 @@ Proof            Unit and size                       Engine               Result
 ===============  ==================================  ===================  =========
 arb-order        mr_age_arb, N 4, ages of 3 bits     abc pdr              unbounded
 arb-wait         mr_age_arb, N 4, ages of 3 bits     abc pdr              unbounded
+tile-switch      mr_tile_switch, TILE_DIM 2, ages    abc pdr              unbounded
+                 of 2 bits
+tile-lanes       mr_tile_slots, TILE_DIM 2, ages of  smtbmc (yices)       unbounded
+                 2 bits
 tx-credit        mr_tx at full size                  smtbmc (bitwuzla)    unbounded
 ibuf-free        mr_ibuf_free, 16 slots              smtbmc (bitwuzla)    unbounded
 ===============  ==================================  ===================  =========
 
-The two smtbmc proofs close by k-induction at a depth of 6 or less. The free
+The smtbmc proofs close by k-induction at a depth of 6 or less. The free
 list is proved with a copy of ``mr_pkg.sv`` in which IBUF_FLITS is 16 and
-SLOT_BITS is 4, written by ``make formal`` before the run.
+SLOT_BITS is 4. The tile proofs use a second copy in which AGE_BITS is 2, so
+an age saturates after three cycles, and read the design with MR_TILE_DIM at
+2. A tile then has two inputs, two local outputs and four row buffers.
+``make formal`` writes both copies before the run and fails when a copy does
+not differ from the package in exactly the intended lines.
 
 10.1 Properties
 ---------------
@@ -976,6 +990,48 @@ round-robin pointer, so N - 1 does not hold there. The proof found this case
 with N 4 and 3-bit ages (four grants to others), and it needs a wait of
 2^AGE_BITS cycles at full size.
 
+tile-switch proves the wait bound of the subswitch. A head is eligible for its
+local output when it is at the front of its row buffer and the column buffer
+of its class has room for its length + 1 flits. From the cycle in which an
+eligible head has a saturated age, and for as long as it stays eligible, at
+most NUM_BUFS - 1 packets of other row buffers start on that output before it
+starts. With four row buffers the bound is three, and the cover shows a head
+that starts after exactly three others. The bound counts packets, not cycles,
+because a packet that has started streams at the pace of its own row bus. The
+ages of arriving heads are free, so the bound is stated from saturation.
+
+tile-lanes proves the order and the wait bound of the lanes. A request waits
+on its lane while its slot holds an ungranted request and is not off its lane
+for a cancel. A lane is valid exactly when a request of its output and VC
+waited in the cycle before, and it then names one of those inputs, with that
+input's age, which is at least the age of every other request that waited.
+From the first cycle of a wait, at most TILE_DIM - 1 column grants of the
+lane go to other inputs before one goes to the waiting input. With two
+inputs this is one, and one cover shows it. That grant can come from a lane
+view taken before the wait began. A second cover shows input 1 on the lane
+for being older than input 0. The bound counts from the start of the wait,
+because slot ages start at zero and count up by one (section 5). The harness
+is written for TILE_DIM 2, and its induction is strengthened by assertions
+on the ages, the round-robin pointer and the lane views after the other
+input has been granted.
+
+The tile bounds also run as concurrent assertions in the bound checkers, in
+every instance of the unit-tile testbench and the top-level tests. They are
+listed below.
+
+======================  ====================  ================================================
+Checker                 Assertion             Condition
+======================  ====================  ================================================
+mr_tile_switch_chk      a_switch_wait         Per output and row buffer, the switch bound of
+                                              tile-switch with NUM_BUFS - 1
+mr_tile_slots_chk       a_lane_valid,         Per lane, the order of tile-lanes
+                        a_lane_shown,
+                        a_lane_age,
+                        a_lane_oldest
+mr_tile_slots_chk       a_lane_wait           Per lane and input, the lane bound of tile-lanes
+                                              with 2 (TILE_DIM - 1)
+======================  ====================  ================================================
+
 tx-credit compares every counter with a wide copy of
 ``next = count + returned + refunded - charged``. The copy never falls below
 zero, and the counter equals it or IBUF_FLITS (512) when the copy passes 512,
@@ -992,39 +1048,74 @@ The free list RAM is never read at the address written in the same cycle.
 10.2 Assumptions
 ----------------
 
-Each harness starts in reset. The other assumptions are the environment
-rules below.
+Each harness starts in reset, and the tile harnesses also allow a reset in
+any later cycle. In the tile harnesses col_id and the watched head or lane
+are held constant. The other assumptions are the environment rules below.
+Requests with cancel set, tags and the ages of arriving heads are left free.
 
-=========  ==========================================  =======================================
-Proof      Assumption                                  Reason
-=========  ==========================================  =======================================
-arb-order  served is the grant and update marks a      Use in mr_tile_slots grant return
-           grant that is taken
-arb-order  A waiting requester with a saturated age    Ages are saturating counters (section 5)
-           keeps it
-arb-wait   As arb-order, and a request starts at age   Request slot ages (section 5)
-           zero and counts up by one per cycle
-tx-credit  A charge never exceeds the counter of the   The allocator charges a pool only when
-           charged pool                                its counter covers the grant (3.2)
-tx-credit  port_up equals port_up_next of the cycle    mr_rx drives both from its link state
-           before                                      (2.6)
-ibuf-free  A flit is written only while fewer than     Pool allocations never sum above 512,
-           IBUF_FLITS slots are held, counting         and mr_rx sees a release one cycle
-           releases of earlier cycles                  after the store does
-ibuf-free  Only a held slot is released                The read engine releases the slot it
-                                                       read
-=========  ==========================================  =======================================
+===========  ==========================================  ========================================
+Proof        Assumption                                  Reason
+===========  ==========================================  ========================================
+arb-order    served is the grant and update marks a      Use in mr_tile_slots grant return
+             grant that is taken
+arb-order    A waiting requester with a saturated age    Ages are saturating counters (section 5)
+             keeps it
+arb-wait     As arb-order, and a request starts at age   Request slot ages (section 5)
+             zero and counts up by one per cycle
+tile-switch  Each input sends the tile one packet at a   Row bus (2.3) and truncated packets
+             time, head first and tail last, with at     (3.4)
+             most length + 1 flits of the class of its
+             head
+tile-switch  A head has a length below MAX_PKT_FLITS     Packet format
+             (9) and names an existing local output
+tile-switch  A head is sent only when the row buffer of  Row buffer room (2.3)
+             its class has room for the whole packet,
+             counted from ROW_BUF_FLITS with room_ret
+             and the refund of a short packet
+tile-switch  col_room_ret returns only flits that have   Column buffer room (2.4)
+             arrived on the column channel
+tile-lanes   A request names an existing port and a      Request format (2.3)
+             length below MAX_PKT_FLITS
+tile-lanes   A request for the tile finds fewer than     Window rule (3.1). The slot releases a
+             REQ_SLOT_DEPTH (4) requests in its slot     grant one cycle before the input sees
+                                                         it, so this rule is the weaker one
+tile-lanes   A column grant names the input shown on     Lane timing (2.4)
+             its lane one or two cycles earlier, and
+             two only when that view showed two_avail
+tile-lanes   That view was taken at least two cycles     Blackout of the allocator (3.2)
+             after every earlier grant of the lane
+tile-lanes   A column grant never sets deny              Denial (3.5)
+tx-credit    A charge never exceeds the counter of the   The allocator charges a pool only when
+             charged pool                                its counter covers the grant (3.2)
+tx-credit    port_up equals port_up_next of the cycle    mr_rx drives both from its link state
+             before                                      (2.6)
+ibuf-free    A flit is written only while fewer than     Pool allocations never sum above 512,
+             IBUF_FLITS slots are held, counting         and mr_rx sees a release one cycle after
+             releases of earlier cycles                  the store does
+ibuf-free    Only a held slot is released                The read engine releases the slot it
+                                                         read
+===========  ==========================================  ========================================
 
 10.3 Not proved
 ---------------
 
-The wait bound is not proved at the level of mr_tile_switch or of the lanes
-in mr_tile_slots. AGE_BITS is 10 in the package, so a wait reaches the
-saturated age only after 1023 cycles, which is far beyond a bounded proof of
-a tile, and the switch starts the pick of the previous cycle only if it is
-still eligible, so its grant is not the arbiter's grant of the same cycle.
-The lanes update the pointer from the column grant, which names an input that
-was the lane winner two cycles earlier. A tile proof needs a package copy
-with small ages and a harness for the row buffer room, which is later work.
-The properties of arb-order other than the wait bound hold for every use and
-are checked in simulation in every instance by ``mr_age_arb_chk``.
+The switch bound holds only while the head stays eligible. A head that is
+eligible in some cycles and not in others is not protected by it, because
+the arbiter picks one cycle ahead and leaves out a head that cannot go in
+that cycle. When the column room of its class reaches the length of the
+head only in the cycle in which another pick starts, the head is passed
+again at every start. A cover run on a variant of the harness, with ages of
+3 bits, reached six such passes of one saturated head in eleven cycles. A
+long packet that shares its output and class with a stream of short packets
+is exposed to this, and no bound in cycles or grants is proved for it.
+
+The tile bounds are proved at TILE_DIM 2 only. At TILE_DIM 4 and 8 they are
+checked in simulation alone, with AGE_BITS at 10, where a saturated age is
+rarely reached. The lane bound of TILE_DIM - 1 is not known to hold beyond
+two inputs, since arb-wait shows that a served requester can overtake a
+waiting one again once both ages have saturated. The checker therefore
+uses 2 (TILE_DIM - 1), which arb-wait proves for the arbiter alone and
+which is not proved for the lanes. Neither bound counts cycles, because the
+allocator may leave a lane ungranted for want of credits. The properties of
+arb-order other than the wait bound hold for every use and are checked in
+simulation in every instance by ``mr_age_arb_chk``.

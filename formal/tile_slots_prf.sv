@@ -79,6 +79,8 @@ module tile_slots_prf
   // --------------------------------------------------------------------------
   // Slot state
   // --------------------------------------------------------------------------
+  // A request waits on its lane while its slot holds an ungranted request
+  // and is not off the lane for a cancel.
   logic [TILE_DIM-1:0][TILE_DIM-1:0][NUM_VCS-1:0]               slot_full;
   logic [TILE_DIM-1:0][TILE_DIM-1:0][NUM_VCS-1:0]               lane_req;
   logic [TILE_DIM-1:0][TILE_DIM-1:0][NUM_VCS-1:0][AGE_BITS-1:0] slot_age;
@@ -87,8 +89,9 @@ module tile_slots_prf
     for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_out
       for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
         assign slot_full[i][lo][v] = dut.slot_count[i][lo][v] >= REQ_COUNT_BITS'(REQ_SLOT_DEPTH);
-        assign lane_req[i][lo][v]  = dut.g_lane[lo].g_vc[v].lane_req[i];
-        assign slot_age[i][lo][v]  = dut.slot_age[i][lo][v];
+        assign lane_req[i][lo][v]  = (dut.slot_count[i][lo][v] != dut.slot_granted[i][lo][v]) &&
+            !dut.slot_masked[i][lo][v];
+        assign slot_age[i][lo][v] = dut.slot_age[i][lo][v];
       end
     end
   end
@@ -204,12 +207,11 @@ module tile_slots_prf
     end
   end
 
-  // A saturated tie shown in favour of the higher input, which takes a
-  // pointer that has moved past the lower one.
+  // Input 1 shown for being older than input 0
   always_comb begin
     if (rst_n && run_q) begin
       cover (watch_lane.valid && (watch_req_q == '1) && (watch_lane.in_local == TILE_BITS'(1)) &&
-          (watch_age_q[0] == AGE_MAX) && (watch_age_q[1] == AGE_MAX));
+             (watch_age_q[1] > watch_age_q[0]));
     end
   end
 

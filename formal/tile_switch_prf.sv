@@ -203,7 +203,7 @@ module tile_switch_prf
   // --------------------------------------------------------------------------
   // others_q counts the packets of other row buffers that started on the
   // watched output since the watched head became eligible with a saturated
-  // age. An eligible head stays eligible until a packet of its class starts.
+  // age.
   logic [COUNT_W-1:0] others_q;
 
   always_ff @(posedge clk) begin

@@ -167,17 +167,23 @@ module mr_tile_slots_chk
   // A lane shows a request of the cycle before that is at least as old as
   // every request then waiting in an unmasked slot of its output and VC. A
   // waiting request sees at most WAIT_BOUND column grants of its lane to
-  // other inputs before its own.
+  // other inputs before its own. WAIT_BOUND is the arbiter's bound from the
+  // start of a wait, because the tighter TILE_DIM - 1 is proved for two
+  // inputs only.
   for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_order_out
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-      logic     [TILE_DIM-1:0] waiting;
-      logic     [TILE_DIM-1:0] waiting_q;
-      logic                    run_q;
-      logic                    lane_gnt;
-      mr_lane_t                shown;
+      logic [ TILE_DIM-1:0] waiting;
+      logic [ TILE_DIM-1:0] waiting_q;
+      logic                 run_q;
+      logic                 lane_gnt;
+      logic                 shown_valid;
+      logic [TILE_BITS-1:0] shown_in;
+      logic [ AGE_BITS-1:0] shown_age;
 
-      assign shown    = lane[lo][v];
-      assign lane_gnt = cgnt_valid[lo] && (cgnt[lo].vc == VC_BITS'(v));
+      assign shown_valid = lane[lo][v].valid;
+      assign shown_in    = lane[lo][v].in_local;
+      assign shown_age   = lane[lo][v].age;
+      assign lane_gnt    = cgnt_valid[lo] && (cgnt[lo].vc == VC_BITS'(v));
 
       always_ff @(posedge clk) begin
         run_q     <= rst_n;
@@ -186,11 +192,11 @@ module mr_tile_slots_chk
 
       a_lane_valid :
       assert property (@(posedge clk) disable iff (!rst_n || !run_q)
-          shown.valid == (waiting_q != '0));
+          shown_valid == (waiting_q != '0));
 
       a_lane_shown :
       assert property (@(posedge clk) disable iff (!rst_n || !run_q)
-          shown.valid |-> waiting_q[shown.in_local]);
+          shown_valid |-> waiting_q[shown_in]);
 
       for (genvar i = 0; i < TILE_DIM; i++) begin : g_in
         logic [AGE_BITS-1:0] age_q;
@@ -210,11 +216,11 @@ module mr_tile_slots_chk
 
         a_lane_oldest :
         assert property (@(posedge clk) disable iff (!rst_n || !run_q)
-            waiting_q[i] |-> shown.age >= age_q);
+            waiting_q[i] |-> shown_age >= age_q);
 
         a_lane_age :
         assert property (@(posedge clk) disable iff (!rst_n || !run_q)
-            shown.valid && (shown.in_local == TILE_BITS'(i)) |-> shown.age == age_q);
+            shown_valid && (shown_in == TILE_BITS'(i)) |-> shown_age == age_q);
 
         a_lane_wait :
         assert property (@(posedge clk) disable iff (!rst_n)
