@@ -944,10 +944,9 @@ also counts as a proof line. Without the tile proofs the run takes about two
 minutes on an idle machine, and no proof uses more than 70 MB. With them,
 ``make formal`` passed all twelve lines in 17 minutes on a shared machine
 with a load average of 20 to 30, of which the four tile lines took 868 s and
-tile-lanes alone 600 s. An earlier run of tile-lanes, whose harness took the
-waiting flags from the lane arbiter rather than the slot counts, finished in
-63 s at a load of about 16. The idle time of the whole run has not been
-measured. Its largest process peaked at 450 MB. It is not part of ``make ci`` yet.
+tile-lanes alone 600 s. Run again alone on the same machine, tile-lanes took
+91 s. The idle time of the whole run has not been measured. Its largest
+process peaked at 450 MB. It is not part of ``make ci`` yet.
 
 The proofs are listed in the following table.
 
