@@ -243,8 +243,8 @@ module tile_slots_prf
   logic     [          3:0] others_q;
   logic                     overtaken_q;
   logic     [          2:0] gnt_hist;
-  mr_lane_t                 view1;
-  mr_lane_t                 view2;
+  mr_lane_t                 watch_view1;
+  mr_lane_t                 watch_view2;
 
   assign other = ~watch_in;
   assign after = after_all[watch_out][watch_vc];
@@ -256,8 +256,8 @@ module tile_slots_prf
   assign gnt_hist = {
     gnt_qqq[watch_out][watch_vc], gnt_qq[watch_out][watch_vc], gnt_q[watch_out][watch_vc]
   };
-  assign view1 = lane_q[watch_out][watch_vc];
-  assign view2 = lane_qq[watch_out][watch_vc];
+  assign watch_view1 = lane_q[watch_out][watch_vc];
+  assign watch_view2 = lane_qq[watch_out][watch_vc];
 
   always_ff @(posedge clk) begin
     if (!rst_n || !counting || served) begin
@@ -289,10 +289,10 @@ module tile_slots_prf
         if (watch_lane.valid && (watch_lane.in_local == other)) begin
           assert (gnt_hist[0]);
         end
-        if (view1.valid && (view1.in_local == other)) begin
+        if (watch_view1.valid && (watch_view1.in_local == other)) begin
           assert (gnt_hist[1:0] != '0);
         end
-        if (view2.valid && (view2.in_local == other)) begin
+        if (watch_view2.valid && (watch_view2.in_local == other)) begin
           assert (gnt_hist != '0);
         end
       end
