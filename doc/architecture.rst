@@ -946,7 +946,7 @@ minutes on an idle machine, and no proof uses more than 70 MB. With them,
 with a load average of 20 to 30, of which the four tile lines took 868 s and
 tile-lanes alone 600 s. Run again alone on the same machine, tile-lanes took
 91 s. The idle time of the whole run has not been measured. Its largest
-process peaked at 450 MB. It is not part of ``make ci`` yet.
+process peaked at 450 MB. The formal entry of the test list runs it.
 
 The proofs are listed in the following table.
 
