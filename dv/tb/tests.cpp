@@ -46,6 +46,9 @@ void test_swap_stall(Harness& h);
 void test_swap_twice(Harness& h);
 void test_swap_down(Harness& h);
 void test_hold_window(Harness& h);
+void test_window_target(Harness& h);
+void test_window_deny(Harness& h);
+void test_window_mix(Harness& h);
 
 namespace {
 
@@ -92,6 +95,9 @@ const Entry kTests[] = {
     {"swap-twice", test_swap_twice},
     {"swap-down", test_swap_down},
     {"hold-window", test_hold_window},
+    {"window-target", test_window_target},
+    {"window-deny", test_window_deny},
+    {"window-mix", test_window_mix},
 };
 
 }  // namespace
