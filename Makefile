@@ -23,6 +23,7 @@ SYN_UNITS  ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile_slots mr_tile_swi
 PNR_UNITS  ?= mr_vcsel mr_adapt mr_tx mr_rx mr_route mr_cong mr_ibuf mr_csr mr_tile_slots mr_col mr_tile_switch
 PNR_GATE   ?= mr_tx
 TEST_LIST  ?= dv/tests.txt
+FULL_LIST  ?= dv/tests_full.txt
 KNOWN_LIST ?= dv/known_failures.txt
 
 # unit testbench build
@@ -32,8 +33,18 @@ ARGS       ?=
 
 rtl_list = $(if $(filter 8,$(1)),rtl/mr_rtl.f,rtl/mr_td$(1).f)
 
-.PHONY: lint elab test coverage model formal synth pnr ci clean perf-latency perf-uniform \
-        perf-hotspot perf-adaptive perf-hotspot-late
+# compiler cache
+# Verilator's makefiles put OBJCACHE in front of every compile. The base
+# folder lets the mutant copies under build/ hit the objects of the tree.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE          ?= ccache
+export CCACHE_DIR        ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR    ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
+.PHONY: lint elab test test-full coverage model formal synth pnr ci clean perf-latency \
+        perf-uniform perf-hotspot perf-adaptive perf-hotspot-late
 
 # ----------------------------------------------------------------------------
 # Checks
@@ -50,6 +61,9 @@ elab:
 
 test:
 	@scripts/run_tests.sh $(TEST_LIST) $(KNOWN_LIST)
+
+test-full:
+	@scripts/run_tests.sh $(FULL_LIST) $(KNOWN_LIST)
 
 coverage:
 	@scripts/coverage.sh

@@ -35,38 +35,6 @@ for file in "$list" "$known_list" "$exclusions" "$cover_list"; do
 done
 
 # ----------------------------------------------------------------------------
-# Top-level testbench at TILE_DIM 2
-# ----------------------------------------------------------------------------
-# The sources of dv/tb/build.sh (dv/tb/tb.f), with coverage, in its own folder.
-top=$out/td2
-mkdir -p "$top"
-
-# A build newer than every source and than this script is reused.
-newer=x
-if [[ -x $top/Vtb ]]; then
-  newer=$(find rtl dv/tb sw/include scripts/coverage.sh -newer "$top/Vtb" \( -name '*.sv' -o -name '*.f' \
-    -o -name '*.vlt' -o -name '*.cpp' -o -name '*.h' -o -name coverage.sh \) -print -quit)
-fi
-
-step=$SECONDS
-# shellcheck disable=SC2086
-if [[ -z $newer ]]; then
-  echo "ok    build td2  (up to date)"
-elif verilator --cc --exe --build -j 2 --assert $flags \
-  --x-initial unique --x-assign unique -O2 -Wno-fatal \
-  --hierarchical \
-  +define+MR_TILE_DIM=2 \
-  -f dv/tb/tb.f \
-  --top-module mr_top \
-  -CFLAGS "-std=c++17 -DMR_TILE_DIM=2 -I$root/dv/tb -I$root/sw/include" \
-  -o Vtb --Mdir "$top" >"$top/build.log" 2>&1; then
-  echo "ok    build td2  ($((SECONDS - step)) s)"
-else
-  tail -n 20 "$top/build.log"
-  fail "build td2  ($top/build.log)"
-fi
-
-# ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
 # The unit testbenches and the top2 entries of the test list are run again
@@ -84,14 +52,14 @@ result() {
     echo "ok    $name  ($time s)"
   elif [[ -v known[$name] ]]; then
     echo "known-fail  $name  (exit $rc)"
-    rm -f "$data/$name.dat"
+    rm -f "$data/$name".*dat
   else
     fail "$name  (exit $rc, $out/logs/$name.log)"
-    rm -f "$data/$name.dat"
+    rm -f "$data/$name".*dat
   fi
 }
 
-# unit testbenches, one after another because each build takes two jobs
+# unit testbenches
 run_unit() {
   local name=$1 limit=$2 dir=$out/unit/$1
   shift 2
@@ -108,20 +76,44 @@ run_unit() {
     index=$((index + 1))
   done < <(find "$dir" -name coverage.dat | sort)
   ((rc != 0 || index > 0)) || rc=1
-  if ((rc != 0)); then
-    rm -f "$data/$name".*.dat
-  fi
   result "$name" "$rc" $((SECONDS - step))
+  ((rc == 0)) || echo "$name" >>"$out/logs/unit.failed"
 }
 
-# The build folder is the last argument of each command. Each limit covers
-# the unit's own build, which beside the full-size build in CI can take
-# several times as long as on an idle machine.
-run_unit unit-rx 2400 bash -c 'BUILD_DIR=$0 bash dv/unit/rx/run.sh'
-run_unit unit-ibuf 2400 bash dv/unit/ibuf/run.sh
-run_unit unit-col 2400 bash -c 'bash dv/unit/col/run.sh "$0" 1'
-run_unit unit-csr 2400 bash -c 'BUILD_DIR=$0 bash dv/unit/csr/run.sh 2 4'
-run_unit unit-tile 2400 bash -c 'TILE_DIMS="2 4" bash dv/unit/tile/run.sh "$0"'
+# The units run one after another beside the top-level build. Their flags
+# are those of the unit entries of the test list, so the compiler cache holds
+# their objects when those entries ran first. The build folder is the last
+# argument of each command.
+run_units() {
+  run_unit unit-rx 2400 bash -c 'BUILD_DIR=$0 bash dv/unit/rx/run.sh'
+  run_unit unit-ibuf 2400 bash dv/unit/ibuf/run.sh
+  run_unit unit-col 2400 bash -c 'bash dv/unit/col/run.sh "$0" 1'
+  run_unit unit-csr 2400 bash -c 'BUILD_DIR=$0 bash dv/unit/csr/run.sh 2 4'
+  run_unit unit-tile 2400 bash -c 'TILE_DIMS="2 4" bash dv/unit/tile/run.sh "$0"'
+}
+rm -f "$out/logs/unit.failed"
+run_units &
+units=$!
+
+# ----------------------------------------------------------------------------
+# Top-level testbench at TILE_DIM 2
+# ----------------------------------------------------------------------------
+# dv/tb/build.sh with coverage, in its own folder. build.sh reuses a build
+# newer than every source, so one older than this script is removed first.
+top=$out/td2
+mkdir -p "$top"
+if [[ -x $top/Vtb && scripts/coverage.sh -nt $top/Vtb ]]; then
+  rm -f "$top/Vtb"
+fi
+
+step=$SECONDS
+if BUILD_DIR=$top VERILATOR_FLAGS=$flags bash dv/tb/build.sh 2 >"$out/logs/build-td2.log" 2>&1; then
+  echo "ok    build td2  ($((SECONDS - step)) s)"
+else
+  tail -n 20 "$out/logs/build-td2.log"
+  fail "build td2  ($out/logs/build-td2.log)"
+  rm -f "$top/Vtb"
+fi
 
 # top-level tests, two at a time
 run_top() {
@@ -136,21 +128,27 @@ run_top() {
 
 if [[ -x $top/Vtb ]]; then
   pattern='^(top2-[^ ]+)[[:space:]]+(timeout=([0-9]+)[[:space:]]+)?(needs=[^ ]+[[:space:]]+)?bash dv/tb/run.sh 2 ([^ ]+) ([0-9]+)$'
+  declare -A running=()
   while read -r line; do
     [[ $line =~ $pattern ]] || continue
-    while (($(jobs -rp | wc -l) >= 2)); do
-      wait -n
+    while ((${#running[@]} >= 2)); do
+      wait -n -p done_pid "${!running[@]}"
+      unset "running[$done_pid]"
     done
     run_top "${BASH_REMATCH[1]}" "${BASH_REMATCH[3]:-600}" "${BASH_REMATCH[5]}" \
       "${BASH_REMATCH[6]}" &
+    running[$!]=1
   done <"$list"
-  wait
+  ((${#running[@]} == 0)) || wait "${!running[@]}"
   # A failure inside a background job shows only in its output.
   for log in "$out"/logs/top2-*.log; do
     name=$(basename "$log" .log)
     [[ -f $data/$name.dat || -v known[$name] ]] || status=1
   done
 fi
+
+wait "$units"
+[[ ! -s $out/logs/unit.failed ]] || status=1
 
 # ----------------------------------------------------------------------------
 # Merge and annotate

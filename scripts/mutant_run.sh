@@ -42,9 +42,14 @@ lines[number - 1] = lines[number - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
 
-# A mutant that does not build is no kill.
+# A mutant that does not build is no kill. The mutated module is elaborated
+# as the top, which takes a second where the whole of mr_top takes a minute.
+module=$(basename "$file" .sv)
+if ! grep -q "^module $module\b" "$copy/$file"; then
+  module=mr_top
+fi
 if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
-  +define+MR_TILE_DIM=2 -f rtl/mr_rtl.f --top-module mr_top) >"$copy.build.log" 2>&1; then
+  +define+MR_TILE_DIM=2 -f rtl/mr_rtl.f --top-module "$module") >"$copy.build.log" 2>&1; then
   echo "mutant $id: does not build"
   exit 2
 fi
@@ -113,7 +118,7 @@ fi
 # three times as long as on an idle machine.
 limit=${MUTANT_TIMEOUT:-2400}
 start=$SECONDS
-(cd "$copy" && timeout "$limit" bash -c "$command") >"$copy.test.log" 2>&1
+(cd "$copy" && STOP_AT_FIRST_FAILURE=1 timeout "$limit" bash -c "$command") >"$copy.test.log" 2>&1
 rc=$?
 elapsed=$((SECONDS - start))
 if ((rc == 124)); then

@@ -5,12 +5,14 @@
 #
 # Usage: scripts/mutants_check.sh [JOBS]
 # Passes only when every mutant is caught by its test or proved equivalent,
-# apart from at most two waived with a reason.
+# apart from at most two waived with a reason. JOBS defaults to one mutant
+# per two cores.
 
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
-jobs=${1:-4}
+jobs=${1:-$(($(nproc) / 2))}
+((jobs >= 1)) || jobs=1
 out=build/mutants
 mkdir -p "$out"
 

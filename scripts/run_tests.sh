@@ -16,8 +16,15 @@ known_list=${2:-dv/known_failures.txt}
 # default limit in seconds, name selection by regular expression, tests at once
 default_limit=${TEST_TIMEOUT:-600}
 filter=${TEST_FILTER:-}
-jobs=${JOBS:-4}
 out=build/tests
+
+# Every entry builds with two compile jobs and can take up to 4 GB, so the
+# default runs one entry per two cores and per 4 GB of memory.
+cores=$(nproc)
+memory=$(awk '/^MemTotal:/ { print int($2 / 4194304) }' /proc/meminfo)
+jobs=$((cores / 2 < memory ? cores / 2 : memory))
+((jobs >= 1)) || jobs=1
+jobs=${JOBS:-$jobs}
 
 mkdir -p "$out"
 passed=0
@@ -64,6 +71,7 @@ names=()
 declare -A limit_of=()
 declare -A command_of=()
 declare -A needs_of=()
+declare -A after_of=()
 declare -A alone_of=()
 declare -A selected=()
 
@@ -79,11 +87,13 @@ else
     seen[$name]=1
     limit=$default_limit
     needs=
+    after=
     alone=
-    while [[ $command =~ ^(timeout=|needs=|alone)([^[:space:]]*)[[:space:]]*(.*)$ ]]; do
+    while [[ $command =~ ^(timeout=|needs=|after=|alone)([^[:space:]]*)[[:space:]]*(.*)$ ]]; do
       case ${BASH_REMATCH[1]} in
         timeout=) limit=${BASH_REMATCH[2]} ;;
         needs=) needs=${BASH_REMATCH[2]} ;;
+        after=) after=${BASH_REMATCH[2]//,/ } ;;
         *) alone=1 ;;
       esac
       command=${BASH_REMATCH[3]}
@@ -100,6 +110,7 @@ else
     limit_of[$name]=$limit
     command_of[$name]=$command
     needs_of[$name]=$needs
+    after_of[$name]=$after
     alone_of[$name]=$alone
   done 3<"$list"
 fi
@@ -122,6 +133,14 @@ for name in "${names[@]}"; do
     fail "$name  (needs $needs, which is not in $list)"
     continue
   fi
+  unknown=
+  for other in ${after_of[$name]}; do
+    [[ -n ${command_of[$other]:-} ]] || unknown+=" $other"
+  done
+  if [[ -n $unknown ]]; then
+    fail "$name  (after$unknown, not in $list)"
+    continue
+  fi
   queue+=("$name")
 done
 
@@ -135,6 +154,9 @@ declare -A start_of=()
 report() {
   local name=$1 rc=$2 time=$3 result=$4
   local log=$out/$name.log
+  local cpu
+  cpu=$(awk 'NF == 2 && $1 ~ /^[0-9.]+$/ { printf "%.0f", $1 + $2 }' "$out/$name.time" 2>/dev/null)
+  [[ -z $cpu ]] || time="$time s, CPU $cpu"
   if ((rc == 0)); then
     passed=$((passed + 1))
     state[$name]=passed
@@ -167,6 +189,17 @@ report() {
 # running. An entry marked alone waits until no other entry runs, no later
 # entry starts before it, and nothing else starts while it runs. Each limit
 # counts from the start of its own entry.
+# An entry with after=NAME,... also waits until each of those entries that
+# was selected has ended, whatever its result.
+after_done() {
+  local other
+  for other in ${after_of[$1]}; do
+    [[ -z ${selected[$other]:-} ]] && continue
+    [[ ${state[$other]:-} == passed || ${state[$other]:-} == failed ]] || return 1
+  done
+  return 0
+}
+
 stop_all() {
   local pid
   for pid in "${!name_of[@]}"; do
@@ -183,7 +216,9 @@ start_test() {
   local name=$1
   # The limit is sent to the whole process group, so a simulator started by a
   # make rule is stopped as well.
-  timeout --kill-after=10 "${limit_of[$name]}" bash -c "${command_of[$name]}" \
+  rm -f "$out/$name.time"
+  timeout --kill-after=10 "${limit_of[$name]}" \
+    /usr/bin/time -f '%U %S' -o "$out/$name.time" bash -c "${command_of[$name]}" \
     </dev/null >"$out/$name.log" 2>&1 &
   name_of[$!]=$name
   start_of[$name]=$SECONDS
@@ -197,6 +232,7 @@ while true; do
     needs=${needs_of[$name]}
     need_state=passed
     [[ -z $needs ]] || need_state=${state[$needs]:-waiting}
+    [[ $need_state != passed ]] || after_done "$name" || need_state=waiting
     if [[ -z $blocked && -n ${alone_of[$name]} && $need_state == passed ]]; then
       blocked=1
       if ((${#name_of[@]} == 0)); then
@@ -218,7 +254,7 @@ while true; do
   queue=("${waiting[@]}")
   if ((${#name_of[@]} == 0)); then
     for name in "${queue[@]}"; do
-      report "$name" 1 0 "not run, ${needs_of[$name]} never ran"
+      report "$name" 1 0 "not run, ${needs_of[$name]:-${after_of[$name]}} never ran"
     done
     break
   fi

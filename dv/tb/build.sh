@@ -3,19 +3,20 @@
 # build.sh : Verilator build of mr_top with the C++ testbench
 # ============================================================================
 # Usage: dv/tb/build.sh TILE_DIM
-# The binary is build/verif/td<TILE_DIM>/Vtb. A build newer than every RTL and
-# testbench source is reused. BUILD_JOBS sets the parallel jobs.
+# The binary is build/verif/td<TILE_DIM>/Vtb, or BUILD_DIR/Vtb. A build newer
+# than every RTL and testbench source is reused. BUILD_JOBS sets the parallel
+# jobs and VERILATOR_FLAGS adds options, for example coverage.
 set -euo pipefail
 
 dim=${1:?usage: build.sh TILE_DIM}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 
-out=build/verif/td$dim
+out=${BUILD_DIR:-build/verif/td$dim}
 mkdir -p "$out"
 
-# one build at a time per size
-exec 9>"build/verif/td$dim.lock"
+# one build at a time per folder
+exec 9>"$out.lock"
 flock 9
 
 if [[ -x $out/Vtb ]]; then
@@ -51,6 +52,8 @@ verilator_args=(
   -CFLAGS "-std=c++17 -DMR_TILE_DIM=$dim -I$root/dv/tb -I$root/sw/include"
   -o Vtb --Mdir "$out"
 )
+# shellcheck disable=SC2206
+verilator_args+=(${VERILATOR_FLAGS:-})
 
 # ----------------------------------------------------------------------------
 # Memory sampler

@@ -5,7 +5,8 @@
 # usage: dv/unit/col/run.sh [build-dir] [seed]
 # Builds tb_col at TILE_DIM 2 and 4 under build-dir (default build/col-tb)
 # and runs each from random initial state. Exits nonzero on any failure.
-# VERILATOR_FLAGS adds build options, for example coverage.
+# VERILATOR_FLAGS adds build options, for example coverage, and
+# STOP_AT_FIRST_FAILURE=1 skips the sizes after a failing one.
 
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -31,9 +32,11 @@ sources=(
 
 status=0
 for dim in 2 4; do
+  ((status == 0)) || [[ -z ${STOP_AT_FIRST_FAILURE:-} ]] || break
   dir=$out/td$dim
   mkdir -p "$dir"
   verilator --binary --timing --assert --x-initial unique --x-assign unique ${VERILATOR_FLAGS:-} \
+    --output-groups 0 \
     --timescale 1ns/1ps -j 2 +define+MR_TILE_DIM=$dim --top-module tb_col -Mdir "$dir" -o tb_col \
     "${sources[@]}" >"$dir/build.log" 2>&1 || {
     echo "FAIL  tb_col td$dim build ($dir/build.log)"

@@ -3,7 +3,8 @@
 # run.sh : build and run the mr_csr unit testbench
 # ============================================================================
 # usage: dv/unit/csr/run.sh [DIM...]    (default 2 8; BUILD_DIR, SEED optional)
-# VERILATOR_FLAGS adds build options, for example coverage.
+# VERILATOR_FLAGS adds build options, for example coverage, and
+# STOP_AT_FIRST_FAILURE=1 skips the sizes after a failing one.
 
 set -uo pipefail
 cd "$(dirname "$0")/../../.."
@@ -14,12 +15,14 @@ seed=${SEED:-1}
 status=0
 
 for dim in "$@"; do
+  ((status == 0)) || [[ -z ${STOP_AT_FIRST_FAILURE:-} ]] || break
   out=$build/td$dim
   mkdir -p "$out"
   log=$out/run.log
 
   # build
   if ! verilator --binary --timing --assert -j 2 -Wno-fatal --timescale 1ns/1ps ${VERILATOR_FLAGS:-} \
+    --output-groups 0 \
     --x-initial unique --x-assign unique \
     +define+MR_TILE_DIM="$dim" --top-module tb_csr -Mdir "$out/obj" \
     -f rtl/mr_if.f rtl/mr_csr*.sv rtl/chk/mr_csr_chk.sv dv/unit/csr/tb_csr.sv \

@@ -16,6 +16,7 @@ seed=${SEED:-1}
 
 mkdir -p "$build"
 verilator --binary --timing --assert -j 2 ${VERILATOR_FLAGS:-} \
+  --output-groups 0 \
   --x-initial unique --x-assign unique \
   +define+MR_TILE_DIM="$dim" \
   --top-module tb_ibuf -Mdir "$build" -o sim \

@@ -10,7 +10,7 @@ seed=${SEED:-1}
 mkdir -p "$build"
 cd "$root"
 verilator --binary --timing --assert --x-initial unique --x-assign unique \
-  -j 2 -Wno-fatal +define+MR_TILE_DIM=2 ${VERILATOR_FLAGS:-} \
+  -j 2 -Wno-fatal +define+MR_TILE_DIM=2 ${VERILATOR_FLAGS:-} --output-groups 0 \
   --Mdir "$build" --top-module tb_rx -o tb_rx \
   -f rtl/mr_if.f \
   rtl/mr_rx_credit.sv rtl/mr_rx_event.sv rtl/mr_rx.sv \
@@ -23,7 +23,7 @@ verilator --binary --timing --assert --x-initial unique --x-assign unique \
 
 # output level table of mr_vcsel
 verilator --binary --timing --assert --x-initial unique --x-assign unique \
-  -j 2 -Wno-fatal +define+MR_TILE_DIM=2 ${VERILATOR_FLAGS:-} \
+  -j 2 -Wno-fatal +define+MR_TILE_DIM=2 ${VERILATOR_FLAGS:-} --output-groups 0 \
   --Mdir "$build/vcsel" --top-module tb_vcsel -o tb_vcsel \
   -f rtl/mr_if.f rtl/mr_vcsel.sv rtl/chk/mr_vcsel_chk.sv dv/unit/rx/tb_vcsel.sv
 

@@ -4,7 +4,8 @@
 # ============================================================================
 # usage: dv/unit/tile/run.sh [BUILD_DIR] [SEED]
 # TILE_DIMS overrides the list of sizes, for example TILE_DIMS="2 4 8".
-# VERILATOR_FLAGS adds build options, for example coverage.
+# VERILATOR_FLAGS adds build options, for example coverage, and
+# STOP_AT_FIRST_FAILURE=1 skips the sizes after a failing one.
 
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
@@ -14,11 +15,13 @@ seed=${2:-1}
 status=0
 
 for dim in ${TILE_DIMS:-2 4}; do
+  ((status == 0)) || [[ -z ${STOP_AT_FIRST_FAILURE:-} ]] || break
   dir=$out/td$dim
   mkdir -p "$dir"
   echo "build TILE_DIM=$dim in $dir"
   # The C++ model is large and the run is short, so it is compiled at -O0.
   if ! verilator --binary --timing --assert -j 2 ${VERILATOR_FLAGS:-} \
+    --output-groups 0 \
     --x-initial unique --x-assign unique \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     +define+MR_TILE_DIM=$dim \
