@@ -62,9 +62,6 @@ elab:
 test:
 	@scripts/run_tests.sh $(TEST_LIST) $(KNOWN_LIST)
 
-test-full:
-	@scripts/run_tests.sh $(FULL_LIST) $(KNOWN_LIST)
-
 coverage:
 	@scripts/coverage.sh
 
@@ -133,8 +130,11 @@ clean:
 	rm -rf build
 
 # ----------------------------------------------------------------------------
-# Requirement figures at full size, outside CI
+# TILE_DIM 8 and 4 tests and requirement figures, outside CI
 # ----------------------------------------------------------------------------
+
+test-full:
+	@scripts/run_tests.sh $(FULL_LIST) $(KNOWN_LIST)
 
 perf-latency perf-uniform perf-hotspot perf-adaptive:
 	@bash dv/tb/run.sh 8 $@ 1
