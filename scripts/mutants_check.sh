@@ -6,13 +6,18 @@
 # Usage: scripts/mutants_check.sh [JOBS]
 # Passes only when every mutant is caught by its test or proved equivalent,
 # apart from at most two waived with a reason. JOBS defaults to one mutant
-# per two cores.
+# per core and per 2 GB of memory.
 
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
-jobs=${1:-$(($(nproc) / 2))}
+# Most of a mutant's time goes to one Verilator process and the compile of
+# the few files that it changes, so a mutant keeps about one core busy.
+cores=$(nproc)
+memory=$(awk '/^MemTotal:/ { print int($2 / 2097152) }' /proc/meminfo)
+jobs=$((cores < memory ? cores : memory))
 ((jobs >= 1)) || jobs=1
+jobs=${1:-$jobs}
 out=build/mutants
 mkdir -p "$out"
 

@@ -35,8 +35,9 @@ for dim in 2 4; do
   ((status == 0)) || [[ -z ${STOP_AT_FIRST_FAILURE:-} ]] || break
   dir=$out/td$dim
   mkdir -p "$dir"
+  # The model is large and the run is short, so it is compiled at -O0.
   verilator --binary --timing --assert --x-initial unique --x-assign unique ${VERILATOR_FLAGS:-} \
-    --output-groups 0 \
+    --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --timescale 1ns/1ps -j 2 +define+MR_TILE_DIM=$dim --top-module tb_col -Mdir "$dir" -o tb_col \
     "${sources[@]}" >"$dir/build.log" 2>&1 || {
     echo "FAIL  tb_col td$dim build ($dir/build.log)"

@@ -21,8 +21,9 @@ for dim in "$@"; do
   log=$out/run.log
 
   # build
+  # The model is compiled at -O0, as its run is short.
   if ! verilator --binary --timing --assert -j 2 -Wno-fatal --timescale 1ns/1ps ${VERILATOR_FLAGS:-} \
-    --output-groups 0 \
+    --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --x-initial unique --x-assign unique \
     +define+MR_TILE_DIM="$dim" --top-module tb_csr -Mdir "$out/obj" \
     -f rtl/mr_if.f rtl/mr_csr*.sv rtl/chk/mr_csr_chk.sv dv/unit/csr/tb_csr.sv \

@@ -15,8 +15,9 @@ dim=${TILE_DIM:-2}
 seed=${SEED:-1}
 
 mkdir -p "$build"
+# The model is large and the run is short, so it is compiled at -O0.
 verilator --binary --timing --assert -j 2 ${VERILATOR_FLAGS:-} \
-  --output-groups 0 \
+  --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --x-initial unique --x-assign unique \
   +define+MR_TILE_DIM="$dim" \
   --top-module tb_ibuf -Mdir "$build" -o sim \
