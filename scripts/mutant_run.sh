@@ -125,6 +125,13 @@ if ((rc == 124)); then
   echo "mutant $id: test $test timed out after $limit s (no kill)"
   exit 1
 fi
+# The build check above elaborates the mutated module alone, so a failure
+# of the test's own build is looked for here and counted as no kill.
+# Verilator's compile errors carry a column, its assertion messages do not.
+if ((rc != 0)) && grep -qE '%Error(-[A-Z0-9_]+)?: [^ ]+\.s?v:[0-9]+:[0-9]+:|error: |FAIL .*build' "$copy.test.log"; then
+  echo "mutant $id: test $test did not build ($copy.test.log, no kill)"
+  exit 2
+fi
 if ((rc != 0)); then
   echo "mutant $id: killed by $test ($file:$line, $elapsed s)"
   exit 0
