@@ -293,12 +293,13 @@ way.
 The full-size build needs far more memory than the earlier flow, most of it
 in the verilation of mr_top, which the window of eight packets per VC and
 its 64 by 64 entry matrices enlarged. It still fits in 24 GB, but not beside
-other large jobs. The Verilator step therefore runs as its own entry of the
-test list (verilate-td8, ``BUILD_STEP=verilate``), marked alone, because its
-15 GB do not fit beside the TILE_DIM 4 lint and the unit builds of the mutant
-and coverage entries. A run of the list that started them together lost that
-step to the out-of-memory killer of the kernel. The compile step (build-td8)
-then reuses its output and overlaps the other entries.
+other large jobs. The Verilator step therefore runs as its own entry of
+``dv/tests_full.txt`` (verilate-td8, ``BUILD_STEP=verilate``), marked alone.
+The compile step (build-td8) reuses its output and overlaps the TILE_DIM 4
+build. Both run with ``make test-full`` and not in CI. When the full-size
+build was still part of CI, a run that started the Verilator step together
+with the TILE_DIM 4 lint and the unit builds of the mutant and coverage
+entries lost it to the out-of-memory killer of the kernel.
 
 4 Build measurements
 ====================

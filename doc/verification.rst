@@ -61,51 +61,133 @@ a standalone Verilator test of it, and no property is written that way.
 -----------------------------
 
 ``make ci`` runs ``dv/tests.txt`` with ``scripts/run_tests.sh`` and ends with
-the line ``N passed, N failed``. Each line of the list holds a unique name
-and the command that runs the entry. The runner starts JOBS entries at once
-in list order, so the full-size build starts first and overlaps the rest. The
-default of 4 fits the 24 GB and 8 cores of the development machine. The
-options of an entry are listed in the following table.
+the line ``N passed, N failed``. ``make test`` runs the same list, and
+``.ci/run`` installs the missing build tools from apt (ccache among them)
+before it calls ``make ci``. ``make test-full`` runs ``dv/tests_full.txt``
+with the same runner and the same known failures, outside CI. Each line of a
+list holds a unique name, the options of the entry and the command that runs
+it from the repository root and exits 0 on a pass.
 
-============  ===============================================================
-Option        Effect
-============  ===============================================================
-timeout=N     Limit of N seconds, counted from the start of the entry, in
-              place of the default of 600 s
-needs=NAME    The entry waits until NAME has passed, and is counted as
-              failed without running when NAME fails
-alone         No other entry runs beside it
-============  ===============================================================
+The runner starts the entries in list order as slots free up, so the
+longest entries are placed first. Every entry writes
+``build/tests/NAME.log``, and its result line gives its wall time and its CPU
+time, which is the user and system time of all its processes. TEST_FILTER (a
+regular expression) selects entries by name, together with the entries they
+need. The options of an entry are listed in the following table.
 
-Every entry writes ``build/tests/NAME.log``. TEST_FILTER (a regular
-expression) selects entries by name, together with the builds they need.
+==================  =========================================================
+Option              Effect
+==================  =========================================================
+timeout=N           Limit of N seconds, counted from the start of the entry,
+                    in place of the default of 600 s (TEST_TIMEOUT)
+needs=NAME          The entry waits until NAME has passed, and is counted as
+                    failed without running when NAME fails
+after=NAME,...      The entry waits until each named entry has ended,
+                    whatever its result. A named entry that TEST_FILTER
+                    leaves out is not waited for.
+alone               The entry starts when no other entry runs, no later
+                    entry starts ahead of it, and nothing else starts while
+                    it runs
+==================  =========================================================
 
-A failing test that stays in the list is named in ``dv/known_failures.txt``
-with its reason. Such a test is reported as known-fail and does not fail the
-run, and a listed test that passes is reported as removable. An entry of the
-file without a reason fails the run. The file holds no test in this release.
+The defaults that the runner and the mutant check take from the machine are
+listed in the following table.
+
+==================  ==========================  ===============================
+Setting             Default                     Reason
+==================  ==========================  ===============================
+JOBS, entries at    One per two cores and per   Every build runs two compile
+once                4 GB of memory, at least 1  jobs and can take up to 4 GB
+                    (4 on the development
+                    machine, 1 on 2 cores)
+Mutants at once     One per core and per 2 GB   A mutant keeps about one core
+                    (8 on the development       busy
+                    machine)
+OBJCACHE            ccache, with its cache in   Shares unchanged objects
+                    ``build/ccache``, when      between the unit, coverage and
+                    ccache is on PATH           mutant builds
+==================  ==========================  ===============================
+
+The Makefile exports OBJCACHE, so every Verilator compile started by a make
+target goes through ccache. Note that ``scripts/run_tests.sh`` started
+directly, outside make, compiles without the cache. CCACHE_BASEDIR is the
+repository root, so the mutant copies under ``build/mutants`` hit the
+objects of the tree.
+
+The unit testbenches are built with the coverage flags of ``make coverage``
+(``--coverage-line --coverage-user``), with one C++ file per source file
+(``--output-groups 0``) and at -O0, because their runs take seconds and their
+builds take minutes. The coverage entry rebuilds them with the same flags,
+and a mutant copy differs from the tree in one line, so both compile only the
+files that differ. The coverage entry therefore starts after the five unit
+entries and the mutant entry after unit-tile, unit-ibuf, unit-col and
+unit-rx. The mutant entry does not wait for unit-csr, which ends before the
+mr_csr rows come up.
+
+A failing test that stays in a list is named in ``dv/known_failures.txt``
+with its reason. It is reported as known-fail and does not fail the run, and
+a listed test that passes is reported as removable. An entry of the file
+without a reason fails the run. The file holds one test in this release,
+top2-window-deny. With one output held at zero credits, unordered packets
+that have an alternate stop being denied after some hundreds of cycles and
+wait over 1,600 cycles, and most of them leave minimally once the credits
+return. The Interface Specification, section 5.6, asks for a denial after
+REROUTE_TIMEOUT.
 
 2.2 Entries
 -----------
 
-The entries of the list are grouped in the following table, in the order in
-which they start.
+The entries of ``dv/tests.txt`` are run by CI. They are grouped in the
+following table, in the order in which they start.
 
-=====================  ======================================================
-Group                  Entries
-=====================  ======================================================
-Testbench builds       verilate-td8 (alone), build-td8, build-td2, build-td4
-Checks                 mutants, coverage, formal, lint, elab
-Unit testbenches       unit-rx, unit-ibuf, unit-col, unit-csr, unit-tile
-Reference model        tb-model
-Full size              top8-smoke
-TILE_DIM 4             top4-directed, top4-smoke, top4-random,
-                       top4-hotspot-late
-TILE_DIM 2             40 entries, including seed variants of random,
-                       in-down, out-down, credit-cross and credit-shared,
-                       and the adaptive routing and congestion tests with one
-                       endpoint, one local and two global ports
-=====================  ======================================================
+====================  ==================================  ======  ===============
+Group                 Entries                             Limit   Waits for
+====================  ==================================  ======  ===============
+Unit testbenches      unit-tile, unit-ibuf, unit-col,     2400 s
+                      unit-rx, unit-csr
+Mutant check          mutants                             6000 s  unit-tile,
+                                                                  unit-ibuf,
+                                                                  unit-col,
+                                                                  unit-rx
+Testbench build       build-td2                           1800 s
+Coverage              coverage                            5400 s  the five unit
+                                                                  entries
+Lint and elaboration  lint, elab                          3600 s
+Formal proofs         formal                              900 s
+Reference model       tb-model                            300 s
+TILE_DIM 2            39 top-level tests                  600 s   build-td2
+                                                                  (needs)
+TILE_DIM 2, adaptive  7 adaptive routing and congestion   600 s   build-td2
+                      tests                                       (needs)
+====================  ==================================  ======  ===============
+
+The 58 entries lint and elaborate the design (section 8), run the five unit
+testbenches and the reference model self-test, and build the top-level
+testbench at TILE_DIM 2 for its 46 tests. These are directed and random, with
+errors, backpressure and resets under traffic, and include seed variants of
+random, in-down, out-down, credit-cross, credit-shared and window-mix. The
+request window is stressed by top2-hold-window, top2-window-target,
+top2-window-deny and top2-window-mix. The adaptive tests use one endpoint,
+one local and two global ports.
+
+The entries of ``dv/tests_full.txt`` hold the TILE_DIM 8 and 4 builds and
+tests, which are not part of CI. They are listed in the following table in
+list order.
+
+=================  ======  ==================  ==============================
+Entry              Limit   Waits for           Runs
+=================  ======  ==================  ==============================
+verilate-td8       3000 s  alone               Verilator step of the
+                                               full-size build, about 15 GB
+build-td8          4800 s  verilate-td8        Compile of the full-size model
+                           (needs)
+build-td4          2400 s                      TILE_DIM 4 build
+top8-smoke         1800 s  build-td8 (needs)   Smoke test, seed 1
+top4-directed      2400 s  build-td4 (needs)   Directed test, seed 1
+top4-smoke         900 s   build-td4 (needs)   Smoke test, seed 1
+top4-random        1800 s  build-td4 (needs)   Random test, seed 1
+top4-hotspot-late  1800 s  build-td4 (needs)   Late hot spot, seed 1
+=================  ======  ==================  ==============================
 
 The directed test sends every phase and level from every input to every
 output at TILE_DIM 2 and 4, and between six inputs and six outputs drawn at
@@ -128,19 +210,114 @@ beyond the log, or the test fails.
 2.3 Tests past their target
 ---------------------------
 
-top4-directed passed with seed 1 in 92,552 cycles and 10.5 minutes of CPU
-time (27 minutes of wall time on the loaded machine), against a target of
-5 minutes. 15,226 of its 20,594 packets are dropped. Reading an entry takes
-about five cycles, because the data read and the pop must follow each other,
-so the log sets a floor of about 70,000 cycles and the testbench alone
+top4-directed and top8-directed are outside CI. top4-directed runs in
+``make test-full``. It passed with seed 1 in 92,552 cycles and 10.5 minutes
+of CPU time (27 minutes of wall time on the loaded machine), against a target
+of 5 minutes. 15,226 of its 20,594 packets are dropped. Reading an entry
+takes about five cycles, because the data read and the pop must follow each
+other, so the log sets a floor of about 70,000 cycles and the testbench alone
 cannot meet the target. Before all inputs sent at once, the test had not
 finished after 21 minutes of CPU time.
 
-top8-directed is not in the list. With this testbench on the RTL before the
-ordered hold across a bank swap, it passed with seed 1 in 21,440 cycles,
-29.6 minutes of CPU time and 43 minutes of wall time on the loaded machine,
-against its target of 15 minutes. After the 51 to 62-minute full-size build,
-that run time would bring CI near its limit of 120 minutes.
+top8-directed is in neither list and is run with
+``bash dv/tb/run.sh 8 directed 1``. The script builds the full-size model
+first when ``build/verif/td8`` holds none that is current, and that build
+must not run beside other large jobs (verilate-td8 in section 2.2). With
+this testbench on the RTL before the ordered hold across a bank swap, the
+test passed with seed 1 in 21,440 cycles, 29.6 minutes of CPU time and
+43 minutes of wall time on the loaded machine, against its target of
+15 minutes.
+
+2.4 Entry times
+---------------
+
+The entry times were measured on the development machine (8 cores, 24 GB)
+while it was shared with other builds at a load average of 15 to 45, so the
+wall times are several times the CPU times. The CPU times come from
+/usr/bin/time around each entry, as given on the result lines of the runner,
+or around the named command. The entries of ``dv/tests.txt`` were run with
+``make test`` and TEST_FILTER, lint and elab with ``make lint``
+and ``make elab``, and formal with the test list before the TILE_DIM 8 and 4
+entries moved out. Their times are listed in the following table.
+
+==============  ==============  ==============  ===================================
+Entry           CPU time        Wall time       Note
+==============  ==============  ==============  ===================================
+unit-tile       105 s           395 s           Most objects in the compiler
+                                                cache, cold build not measured
+unit-ibuf       224 s           493 s           389 s of wall time before, at -Os
+                                                without coverage
+unit-col        150 s           173 s           266 s of wall time at -Os
+unit-rx         247 s           545 s           At -Os, not measured at -O0
+unit-csr        126 s           134 s           334 s of wall time at -Os
+mutants                                         Not measured as a whole, rows in
+                                                the next table
+build-td2       508 s           1,472 s         Cold compiler cache
+coverage                                        Not measured as a whole. The run
+                                                was stopped during its TILE_DIM 2
+                                                build, and its reruns of unit-rx
+                                                and unit-ibuf passed in 415 s and
+                                                319 s of wall time.
+lint            720 s           2,924 s         Largest process 5.7 GB
+                                                (Verilator at TILE_DIM 4)
+elab            453 s           1,549 s
+formal          101 s           619 s
+tb-model        6 s             21 s
+top2 tests      503 s in all,   1,672 s in all  Run one at a time. The 40
+                1 to 77 s each                  entries that came before
+                                                top2-hold-window and the window
+                                                tests, which were not timed.
+==============  ==============  ==============  ===================================
+
+Single mutant rows were run one at a time with
+``scripts/mutant_run.sh ID``, after the unit entry of their test had filled
+the cache. Their times are listed in the following table.
+
+=====  ==========================  ========  =========
+Row    Test                        CPU time  Wall time
+=====  ==========================  ========  =========
+M02    unit-ibuf                   30 s      43 s
+M36    unit-ibuf                   69 s      138 s
+M01    unit-ibuf, compiled at -Os  251 s     1,308 s
+M05    unit-tile                   184 s     428 s
+M31    top2-cong-field             350 s     770 s
+M34    eqy                         33 s      71 s
+M12    eqy                         207 s     618 s
+=====  ==========================  ========  =========
+
+Before the build check of section 6.1 was narrowed to the mutated module,
+every row also linted the whole of mr_top at TILE_DIM 2. That took 48 s of
+CPU time, against 0.4 to 5.4 s for the mutated module alone.
+
+The times of the entries of ``dv/tests_full.txt`` are listed in the
+following table. The requirement figures are timed in section 3.
+
+=================  ===========================  =================================
+Entry              Time                         Measured in
+=================  ===========================  =================================
+verilate-td8       13 min of wall time, 13 min  The ``.ci/run`` of this release
+                   of CPU time, alone           on the earlier list (section 9)
+build-td8          42 min of wall time, 92 min  The same run
+                   of CPU time
+build-td4          About 20 min of wall time,   A separate build on the loaded
+                   19.6 min of CPU time         machine (the Implementation
+                                                document, section 4)
+top8-smoke         9.7 min of CPU time          A separate run on the model of
+                                                that ``.ci/run``
+top4-directed      9 min of wall time           The ``.ci/run`` on the earlier
+                                                list
+top4-smoke,        Not recorded
+top4-random,
+top4-hotspot-late
+=================  ===========================  =================================
+
+The whole of ``.ci/run`` has not been run on the present list. The
+following figures are an estimate from the CPU times above and were not
+measured. One run takes about 170 minutes of CPU time, most of it in the
+mutant check (about 65 minutes) and the coverage entry (about 30 minutes).
+The longest chain is unit-tile followed by the mutant check, which gives 20
+to 27 minutes of wall time on 8 idle cores. On 2 cores, where the runner
+takes one entry at a time, a run takes 90 to 100 minutes.
 
 3 Full-size runs
 ================
@@ -388,6 +565,13 @@ is listed with its reason in ``dv/mutants_waived.txt``. At most two rows may
 be waived. ``scripts/mutants_check.sh`` runs the whole table and is the
 mutants entry of the test list.
 
+Before its test runs, a copy is checked by elaborating the mutated module
+alone with Verilator at TILE_DIM 2. A row that fails this check, or whose
+test then fails in its own build, is reported as not built and not as
+killed, and the mutants entry fails while such a row is in the table. A unit
+testbench of several sizes stops at the first failing size in a mutant run
+(STOP_AT_FIRST_FAILURE=1).
+
 The limit of one row is 2400 s (MUTANT_TIMEOUT) and covers the build of the
 unit testbench as well as the test. Every outcome line gives its time. The
 CI run of the previous release did not account for four rows, and only the
@@ -482,21 +666,25 @@ alone at 8.
 9 Runs of this release
 ======================
 
-One ``.ci/run`` in a fresh clone with an empty HOME, on the development
-machine and on the RTL of this release, ran every entry of the list and
-ended with 60 passed and 0 failed in 73 minutes, with no known failure. The
-full-size verilation took 13 minutes alone and the compile 42 minutes beside
-the other entries. The mutants, coverage and top4-directed entries took 50,
-48 and 9 minutes. Only documents changed after that run.
+One ``.ci/run`` of the list of section 2.2, in a fresh clone with an empty
+HOME on the development machine and on the RTL of this release, took
+FIGURE_CI_RUN.
 
-top8-smoke passed with seed 1 in 6,838 cycles and 9.7 minutes of CPU time on
-a full-size model of the RTL of this release, with 112 log entries lost and
-taken from the counters.
+Before the TILE_DIM 8 and 4 entries moved to ``make test-full``, one
+``.ci/run`` of the earlier list of 60 entries, in the same conditions, ended
+with 60 passed and 0 failed, with no known failure. That run included the
+full-size build and the TILE_DIM 4 tests, and the coverage and mutant
+figures of sections 5.2 and 6.3 come from it. After it, the tile checkers,
+the formal proofs and the tests changed, and the rest of the RTL did not.
+
+top8-smoke passed with seed 1 in 6,838 cycles on a full-size model of the
+RTL of this release (its time is given in section 2.4), with 112 log entries
+lost and taken from the counters.
 
 The following were not run in this release:
 
+- ``make test-full`` as a whole on the present list,
 - the requirement figures of the README on the RTL with the ordered hold,
 - top8-directed on the RTL with the ordered hold, and any other full-size
   test outside the perf targets,
-- a test of the wait of unordered packets behind held ordered packets,
 - a proof of the wait bound at the level of a tile.
