@@ -108,22 +108,26 @@ Every item below is open.
 | Unordered packets behind held ordered packets | Eight ordered packets held across a bank swap fill the window of their input VC, and later packets of that VC wait as long as out_ready holds the old output. top2-hold-window shows the wait (the Design Review, section 3, O3). |
 | Order across a change of path beyond the core | Packets of one flow that arrive on different inputs after an upstream path change cannot be ordered by the core, so software or the endpoints must let the old path drain first (the Interface Specification, section 5.4, and the Design Review, section 3, O4). |
 | Hierarchical block ports | Verilator 5.052 copies some unpacked array ports of a hierarchical block at the wrong word offset without a warning, so mr_col_load stays flat and build.sh stops on the fault (the Implementation document, section 3.2). |
-| Missing tests | top4-directed needs 10.5 minutes of CPU time against its target of 5, because the error log sets its pace, and top8-directed is not in the test list because of its run time (the Verification document, section 2.3). |
+| Directed tests outside CI | top4-directed runs with make test-full and top8-directed is run by hand, as both exceed their time targets because the error log sets their pace (the Verification document, section 2.3). |
+| Denial stops under a held output | top2-window-deny fails and is kept as a known failure. With one output held at zero credits, unordered packets that have an alternate stop being denied, against the denial after REROUTE_TIMEOUT of the Interface Specification, section 5.6 (the Verification document, section 2.1). |
 | Layout incomplete | Only mr_vcsel, mr_adapt, mr_tx, mr_rx and mr_ibuf_room have been routed, and the top level and a top-level test on the netlist are not set up, so make pnr does not pass (the Implementation document, section 2.4). |
 
 ## Build and test
 
 The EDA tools (Verilator, slang, Yosys, Verible, Icarus Verilog, SymbiYosys,
 eqy) must be on PATH. `.ci/run` installs the missing build tools from apt and
-runs `make ci`, which runs the test list dv/tests.txt and ends with a line
-`N passed, N failed`. The test list, its runner and the CI run of this release
-are described in the Verification document, sections 2 and 9.
+runs `make ci`, which runs dv/tests.txt and ends with `N passed, N failed`.
+CI runs lint, elab, the unit testbenches, the model self-test, the TILE_DIM 2
+top-level tests, coverage, formal and the mutant check. The TILE_DIM 8 and 4
+tests (`make test-full`) and the perf targets run outside CI. The runner, the
+test lists and their times are given in the Verification document, section 2.
 
 The make targets are listed in the following table.
 
-| Target | Runs | In the test list |
+| Target | Runs | In CI |
 |---|---|---|
-| make ci, make test | Every entry of dv/tests.txt (JOBS at once, TEST_FILTER selects by name) | |
+| make ci, make test | Every entry of dv/tests.txt (JOBS at once, TEST_FILTER selects by name) | yes |
+| make test-full | Every entry of dv/tests_full.txt, the TILE_DIM 8 and 4 builds and tests | no |
 | make lint | Verilator -Wall and slang lint | yes |
 | make elab | Yosys elaboration | yes |
 | make coverage | Coverage of the unit and top2 tests | yes |
@@ -162,6 +166,6 @@ for its six parts).
 | doc/architecture.rst | Units, unit contracts, request and grant path, denial, latency, storage, congestion metric, route pipeline, formal proofs |
 | doc/design_review.rst | Review findings and the tests that cover them |
 | doc/model_results.rst | Murphi models of the credit protocol and the allocation pipeline |
-| doc/verification.rst | Testbenches, test list, full-size runs, unit budgets, coverage, mutant check, formal and lint runs, runs of this release |
+| doc/verification.rst | Testbenches, test lists and entry times, full-size runs, unit budgets, coverage, mutant check, formal and lint runs, runs of this release |
 | doc/implementation.rst | Synthesis, layout, testbench build and build measurements |
 | sw/include/mr_regs.h | Register header for software |
