@@ -311,13 +311,13 @@ top4-random,
 top4-hotspot-late
 =================  ===========================  =================================
 
-The whole of ``.ci/run`` has not been run on the present list. The
-following figures are an estimate from the CPU times above and were not
-measured. One run takes about 170 minutes of CPU time, most of it in the
-mutant check (about 65 minutes) and the coverage entry (about 30 minutes).
-The longest chain is unit-tile followed by the mutant check, which gives 20
-to 27 minutes of wall time on 8 idle cores. On 2 cores, where the runner
-takes one entry at a time, a run takes 90 to 100 minutes.
+The following figures are an estimate from the CPU times above, made
+before the ``.ci/run`` of section 9, and were not measured. One run of the
+list would take about 170 minutes of CPU time, most of it in the mutant
+check (about 65 minutes) and the coverage entry (about 30 minutes). The
+longest chain is unit-tile followed by the mutant check, which gives 20 to
+27 minutes of wall time on 8 idle cores. On 2 cores, where the runner takes
+one entry at a time, a run would take 90 to 100 minutes.
 
 3 Full-size runs
 ================
