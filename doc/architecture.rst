@@ -234,13 +234,16 @@ used by both directions.
 ------------------
 
 Every input VC has a window of its WINDOW_K (8) oldest packets that have not
-been dispatched or dropped. A routed window packet requests once, at the
-earliest in the cycle after it enters the window, gets its route result or
-moves to its alternate. Requests leave one per cycle, oldest first, under two
-rules that keep order and slot room. A packet may not request while an older
-packet of the same input VC for the same output and output VC has not
-requested. A packet may not request while four packets of this input for the
-same output and output VC are requested and not yet granted, because a tile
+been dispatched or dropped. A window entry is named by its tag, the input VC
+in the upper three bits and the place in the lower three. A packet enters at
+the first free place of its VC, at most one packet per cycle for the whole
+input. A routed window packet requests once, at the earliest in the cycle
+after it enters the window, gets its route result or has its target count
+recomputed after a move. Requests leave one per cycle under two rules that
+keep order and slot room. A packet may not request while an older packet of
+the same input VC for the same output and output VC has not requested. A
+packet may not request while four packets of this input for the same output
+and output VC are requested and neither granted nor denied, because a tile
 slot holds four requests. The count includes the request on the bus, so
 requests for one target may leave in consecutive cycles. A grant stops
 counting in the cycle it is on gnt.
@@ -257,6 +260,104 @@ for a two-request grant, dispatch and refill), and half a packet per cycle
 therefore needs more than four places. WINDOW_K is 8 because the tag holds
 the place in whole bits. With WINDOW_K at 4 the flow reached 0.39 of the
 link rate in the unit-ibuf flow phase.
+
+3.1.1 State
+~~~~~~~~~~~
+
+The window keeps no relation between entries of different VCs. Its state is
+listed below, per entry unless the table says otherwise.
+
+==============  =====  =====================================================
+Register        Bits   Content
+==============  =====  =====================================================
+valid_q         1      The place holds a packet
+routed_q        1      The route result is known
+requested_q     1      The request has gone out and was not denied since
+granted_q       1      A grant was taken, with its pool, epoch and drop flag
+cancel_q        1      The cancel has gone out
+expire_q        1      The request has waited REROUTE_TIMEOUT - 1 cycles
+route_q         44     Route and alternate (mr_route_t), in_vc given by the tag
+slot_q          9      Head slot
+length_q        4      Payload length
+age_q           10     Age (section 5)
+wait_q          16     Cycles since the request, saturating
+count_q         3      Target count or rank (section 3.1.2)
+stale_q         1      The target count waits to be recomputed after a move
+next_q          6      Next entry of the grant list of its row buffer
+room_fit_q      1      The row buffer has room for the whole packet
+older_q         28     Per input VC, one bit per pair of places, set when
+                       the lower place entered first
+head_q, tail_q  13     Per row buffer, the grant list (section 3.4)
+==============  =====  =====================================================
+
+3.1.2 Target counts
+~~~~~~~~~~~~~~~~~~~
+
+A target is an (output, output VC) pair. Requests of one input for one
+target are pending from the cycle they are on the request bus until a grant
+or denial names them on gnt. An entry's count_q has one of two meanings.
+
+- For an entry that has not requested, it is the number of pending requests
+  of its target, not counting a request that is on the bus in this cycle.
+  The entry may request when count_q, plus one if the request on the bus has
+  the same target, is below REQ_SLOT_DEPTH.
+- For an entry that has requested and is neither granted nor denied, it is
+  the entry's rank, the number of pending requests of its target that went
+  out before it. The value at the request is the count above, less the
+  requests answered in that cycle, so no compare is made at the request.
+
+A route is compared with the stored routes of all 64 entries only when it
+becomes the entry's target. The compare counts the pending requests of that
+target that are not answered in the cycle of the compare and sets count_q.
+The compare is made in the cycles listed below, and the entry may request
+from the next cycle.
+
+========================  ===========================================
+Event                     Compare
+========================  ===========================================
+Routed packet enters      Enter cycle, with the route from the fill
+Route result              Result cycle, with the result
+Denial and move           From the cycle after the denial, one moved
+                          entry per cycle, lowest tag first, with the
+                          moved route. stale_q is set until then.
+========================  ===========================================
+
+Between compares count_q is kept up to date from the request bus and gnt.
+It rises by one when a request of the same target is on the bus and the
+entry has not requested. It falls when gnt of the entry's output column
+names requests of its target. An entry that has not requested counts every
+named request. A requested entry counts only named requests of a lower rank,
+so the ranks of the pending requests of a target stay 0 to n - 1 in request
+order. The request on the bus and gnt are taken in the cycle they appear and
+act on count_q from the next cycle, which keeps the timing of the single
+flow above. Each column grant concerns one slot, so the two tags of one
+message have the same target and consecutive ranks.
+
+3.1.3 Request choice
+~~~~~~~~~~~~~~~~~~~~
+
+A routed entry that is not dropped, has not requested and whose count is not
+stale is a candidate when the rules below allow it.
+
+- No older entry of its input VC that has not requested has the same
+  target. The eight routes of a VC are compared with each other every cycle
+  (28 pairs per VC, 224 per input), and older_q gives the order.
+- count_q, with the request on the bus, is below REQ_SLOT_DEPTH.
+- The ordered hold of its input VC and bank (section 3.6) is clear, or the
+  packet is not ordered.
+
+Each input VC offers its oldest candidate by older_q. Among the eight VC
+offers the one with the largest age_q wins, round-robin among equal ages
+(mr_age_arb). A cancel (section 3.5) takes the bus ahead of any request and
+is chosen the same way among the expired requests. The winner is registered
+onto the request bus in the next cycle.
+
+Before this structure the window kept one entry order for all VCs and sent
+the oldest entry first. Keeping that order takes a 64 x 64 matrix and the
+pairwise route compares of 2,016 entry pairs every cycle, which could not be
+synthesized. Order within a VC is what the first rule needs, and the age
+arbiter across VCs still prefers the packet that has waited longest, so no
+VC starves.
 
 3.2 Allocation
 --------------
@@ -329,10 +430,28 @@ nothing until every packet of the old epoch has passed to mr_tx.
 ------------
 
 An input sends one packet at a time on its row bus, a flit per cycle, and may
-start before the tail has arrived. It takes the oldest granted packet whose
-row buffer has room for the whole packet and which is the oldest granted
-packet of the input for that row buffer. Drop packets go through the same
-read path without using the row bus. A packet that was truncated at intake
+start before the tail has arrived. Every row buffer ({class, tile column},
+16 at full size) has a grant list of the window entries granted for it, in
+grant order, linked through next_q. A list head is ready when its packet
+fits in the row buffer's room and no reservation for that buffer lands in
+this cycle. Drop packets go first, lowest tag first, through the same read
+path without using the row bus. Otherwise the ready list heads are served
+round-robin over the row buffers.
+
+Each tile column returns at most one grant message per cycle and a row
+buffer belongs to one column, so a list takes at most one message, of one or
+two tags, per cycle. A message with two tags appends both in tag0, tag1
+order. A fast start (below) takes its packet without entering a list.
+
+Before the grant lists the input took the oldest granted packet by window
+entry order, among those that were the oldest granted packet of the input
+for their row buffer. Grant order replaces entry order within a row buffer
+because it needs one pointer per entry instead of a 64 x 64 order matrix.
+Packets of one input VC and one target request in VC order (section 3.1)
+and a slot grants in request order, so they still leave in VC order, which
+keeps ordered flows in order. Round-robin across row buffers replaces the
+oldest-first choice, because the buffers drain without condition and the
+arbiters behind them order packets by age. A packet that was truncated at intake
 ends with its last stored flit marked tail and err, or with an extra tail flit
 that carries err and zero data when the truncation came after that flit left.
 
@@ -362,7 +481,9 @@ Every window entry of mr_ibuf counts the cycles since its request was on the
 request bus. When REROUTE_TIMEOUT cycles have passed without a grant and the
 packet has an alternate route, the input sends a cancel on the request bus.
 A cancel is a request with cancel set that names the output, the output VC
-and the tag of the waiting request. Cancels go ahead of new requests, oldest entry first.
+and the tag of the waiting request. Cancels go ahead of new requests and are
+chosen like requests (section 3.1.3), the oldest expired entry of each input
+VC and then the largest age among the VCs.
 An ordered packet or a packet without an alternate is never cancelled and
 keeps its lane. Younger requests behind it, in the same slot or at other
 inputs of the same tile, are cancelled by their own inputs, so they are
@@ -407,7 +528,8 @@ Slot off its lane                              q + REROUTE_TIMEOUT + 2
 Last column grant that reaches the slot        q + REROUTE_TIMEOUT + 3
 Denial decided in the slot                     q + REROUTE_TIMEOUT + 4
 Denial on gnt at the input, packet moved       q + REROUTE_TIMEOUT + 6
-Request on the alternate, at the earliest      q + REROUTE_TIMEOUT + 8
+Target count of the moved packet recomputed    q + REROUTE_TIMEOUT + 7
+Request on the alternate, at the earliest      q + REROUTE_TIMEOUT + 9
 =============================================  ==========================
 
 Further cancelled entries of the same slot are decided one per cycle after
@@ -419,7 +541,9 @@ take alt_port and alt_vc, nonminimal is set, inter_group takes
 alt_inter_group, revised takes alt_revised and has_alt is cleared. mr_vcsel
 sets alt_revised when the alternate is taken at the first local hop, or when
 the head is already revised. The packet is then routed and not requested, and
-requests again under the rules of section 3.1. A moved packet leaves the
+requests again under the rules of section 3.1 once its target count has been
+recomputed. Moves are recomputed one per cycle, so several denials that
+reach an input together delay each other's new requests by a cycle each. A moved packet leaves the
 request order of its first target, which is allowed because it is not
 ordered.
 
@@ -586,9 +710,12 @@ order a packet by the time since it became its input's oldest request for
 that target. An entry's age starts when its request goes out with no other
 request of the input pending for that output and VC. Otherwise it is held at
 zero until every request of that target that went out before it has been
-granted or denied. The entry keeps the set of those requests, because up to
-four are pending for one target and a packet moved to its alternate can
-request after younger ones. The age keeps counting after the grant.
+granted or denied. The entry's rank (section 3.1.2) counts those requests,
+and the age is held while the rank is not zero. A rank is kept rather than a
+flag of the first request, because up to four are pending for one target and
+a packet moved to its alternate can request after younger ones. The age
+keeps counting after the grant. Before its request an entry ages from the
+cycle it entered the window, and the request restarts the age at zero.
 
 The entry is one cycle older than the tile slot in both cases. The slot takes
 a request one cycle after it is on the request bus, and it restarts its age
