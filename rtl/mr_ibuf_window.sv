@@ -75,30 +75,15 @@ module mr_ibuf_window
     output logic [NUM_BANKS-1:0][NUM_ENTRIES-1:0] order_granted
 );
 
+  localparam int NUM_PAIRS = WINDOW_K * (WINDOW_K - 1) / 2;
+  localparam int TARGET_BITS = PORT_BITS + VC_BITS;
+
   typedef logic [NUM_ENTRIES-1:0] entry_vec_t;
 
   // row buffer of a route, class in the upper bit
   function automatic logic [BUF_BITS-1:0] buf_of(input logic [PORT_BITS-1:0] port,
                                                  input logic [VC_BITS-1:0] vc);
     return {vc[VC_BITS-1], port_col(port)};
-  endfunction
-
-  // set bits of a vector, saturating at REQ_SLOT_DEPTH
-  function automatic logic [REQ_COUNT_BITS-1:0] outstanding(input entry_vec_t bits);
-    logic [REQ_COUNT_BITS-1:0] sum[NUM_ENTRIES];
-    for (int i = 0; i < NUM_ENTRIES; i++) begin
-      sum[i] = REQ_COUNT_BITS'(bits[i]);
-    end
-    for (int width = NUM_ENTRIES / 2; width >= 1; width = width / 2) begin
-      for (int i = 0; i < width; i++) begin
-        if (sum[2*i] + sum[2*i+1] >= REQ_COUNT_BITS'(REQ_SLOT_DEPTH)) begin
-          sum[i] = REQ_COUNT_BITS'(REQ_SLOT_DEPTH);
-        end else begin
-          sum[i] = sum[2*i] + sum[2*i+1];
-        end
-      end
-    end
-    return sum[0];
   endfunction
 
   // the packet on its alternate, as if routed there
@@ -114,137 +99,57 @@ module mr_ibuf_window
     return result;
   endfunction
 
+  // bit of the pair (low, high) in the order flags of one VC
+  function automatic int pair_index(input int low, input int high);
+    return low * (2 * WINDOW_K - low - 1) / 2 + (high - low - 1);
+  endfunction
+
+  // the input VC is given by the tag and not stored
+  function automatic mr_route_t stored(input mr_route_t route, input int e);
+    mr_route_t result;
+    result       = route;
+    result.in_vc = VC_BITS'(e / WINDOW_K);
+    return result;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Entry state
   // --------------------------------------------------------------------------
-  // older_q[e] holds the entries that entered the window before e. Entries
-  // enter one per cycle, so this is the order of time in the window.
-  entry_vec_t                      valid_q;
-  entry_vec_t                      routed_q;
-  entry_vec_t                      requested_q;
-  entry_vec_t                      granted_q;
-  entry_vec_t                      gnt_pool_q;
-  entry_vec_t                      gnt_epoch_q;
-  entry_vec_t                      gnt_drop_q;
-  entry_vec_t                      room_fit_q;
-  logic       [REQ_COUNT_BITS-1:0] target_count_q[NUM_ENTRIES];
-  logic       [     SLOT_BITS-1:0] slot_q        [NUM_ENTRIES];
-  logic       [      LEN_BITS-1:0] length_q      [NUM_ENTRIES];
-  mr_route_t                       route_q       [NUM_ENTRIES];
-  logic       [      AGE_BITS-1:0] age_q         [NUM_ENTRIES];
-  entry_vec_t                      behind_q;
-  entry_vec_t                      older_q       [NUM_ENTRIES];
-  entry_vec_t                      same_target_q [NUM_ENTRIES];
-  entry_vec_t                      same_buf_q    [NUM_ENTRIES];
-  entry_vec_t                      cancel_q;
-  entry_vec_t                      expire_q;
-  logic       [  TIMEOUT_BITS-1:0] wait_q        [NUM_ENTRIES];
-  entry_vec_t                      cancel_ok;
-  entry_vec_t                      cancel_win;
-  logic                            cancel_any;
+  entry_vec_t                                   valid_q;
+  entry_vec_t                                   routed_q;
+  entry_vec_t                                   requested_q;
+  entry_vec_t                                   granted_q;
+  entry_vec_t                                   gnt_pool_q;
+  entry_vec_t                                   gnt_epoch_q;
+  entry_vec_t                                   gnt_drop_q;
+  entry_vec_t                                   room_fit_q;
+  entry_vec_t                                   cancel_q;
+  entry_vec_t                                   expire_q;
+  logic       [   SLOT_BITS-1:0]                slot_q        [NUM_ENTRIES];
+  logic       [    LEN_BITS-1:0]                length_q      [NUM_ENTRIES];
+  mr_route_t                                    route_q       [NUM_ENTRIES];
+  logic       [    AGE_BITS-1:0]                age_q         [NUM_ENTRIES];
+  logic       [TIMEOUT_BITS-1:0]                wait_q        [NUM_ENTRIES];
+  logic       [     NUM_VCS-1:0][NUM_PAIRS-1:0] older_q;
+
+  entry_vec_t                                   enter_hit;
+  entry_vec_t                                   route_hit;
+  entry_vec_t                                   grant_hit;
+  entry_vec_t                                   deny_hit;
+  entry_vec_t                                   leave;
+  logic       [ NUM_ENTRIES-1:0][TARGET_BITS-1:0] target;
+  logic       [ NUM_ENTRIES-1:0][   AGE_BITS-1:0] age_vec;
+  entry_vec_t                                   entry_class;
 
   assign entry_valid = valid_q;
 
-  // --------------------------------------------------------------------------
-  // Route results
-  // --------------------------------------------------------------------------
-  entry_vec_t route_hit;
-  entry_vec_t grant_hit;
-  entry_vec_t deny_hit;
-  mr_route_t  route_n      [NUM_ENTRIES];
-  entry_vec_t same_target_d[NUM_ENTRIES];
-  entry_vec_t same_buf_d   [NUM_ENTRIES];
-
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      route_hit[e] = result_valid && valid_q[e] && !routed_q[e] && (slot_q[e] == result_slot);
-      if (enter_valid && (enter_entry == TAG_BITS'(e))) begin
-        route_n[e] = enter_route;
-      end else if (route_hit[e]) begin
-        route_n[e] = result_route;
-      end else if (deny_hit[e]) begin
-        route_n[e] = moved(route_q[e]);
-      end else begin
-        route_n[e] = route_q[e];
-      end
-    end
-
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      same_target_d[e][e] = 1'b1;
-      same_buf_d[e][e]    = 1'b1;
-      for (int j = 0; j < e; j++) begin
-        same_target_d[e][j] = {route_n[e].out_port, route_n[e].out_vc} == {route_n[j].out_port, route_n[j].out_vc};
-        same_buf_d[e][j] = buf_of(route_n[e].out_port, route_n[e].out_vc) ==
-            buf_of(route_n[j].out_port, route_n[j].out_vc);
-        same_target_d[j][e] = same_target_d[e][j];
-        same_buf_d[j][e] = same_buf_d[e][j];
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Request choice
-  // --------------------------------------------------------------------------
-  // The target counts are taken from the route of this cycle, so a packet
-  // may request in the cycle after it enters or is routed. They lag the
-  // request bus by one cycle, and the request in flight is added through
-  // last_same.
-  //
-  // A grant leaves the count in the cycle it is on gnt. Counting it one
-  // cycle later holds back the requests that a single flow needs for a
-  // two-request grant on its lane every four cycles.
-  entry_vec_t                      pending;
-  entry_vec_t                      unrequested;
-  entry_vec_t                      vc_mask       [NUM_ENTRIES];
-  entry_vec_t                      req_ok;
-  entry_vec_t                      req_win;
-  logic       [REQ_COUNT_BITS-1:0] target_count_d[NUM_ENTRIES];
-  logic                            last_same     [NUM_ENTRIES];
-  logic                            slot_ok       [NUM_ENTRIES];
-  mr_req_t                         req_d;
-
-  always_comb begin
-    pending = valid_q & requested_q & ~granted_q & ~grant_hit & ~deny_hit;
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      unrequested[e] = valid_q[e] && routed_q[e] && (route_q[e].drop == DROP_NONE)
-                       && !requested_q[e];
-      vc_mask[e] = '0;
-      vc_mask[e][(e/WINDOW_K)*WINDOW_K+:WINDOW_K] = '1;
-      target_count_d[e] = outstanding(pending & same_target_d[e]);
-    end
-
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      last_same[e] = req_valid && !req.cancel && (route_q[e].out_port == req.out_port)
-                     && (route_q[e].out_vc == req.out_vc);
-      slot_ok[e] = (target_count_q[e] + REQ_COUNT_BITS'(last_same[e]))
-                   < REQ_COUNT_BITS'(REQ_SLOT_DEPTH);
-      req_ok[e] = unrequested[e] && slot_ok[e]
-                  && ((unrequested & vc_mask[e] & older_q[e] & same_target_q[e]) == '0)
-                  && !(route_q[e].ordered && order_hold[e/WINDOW_K][route_q[e].bank]);
-    end
-
-    req_d = '0;
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      req_win[e] = req_ok[e] && ((req_ok & older_q[e]) == '0) && !cancel_any;
-      if (req_win[e] || cancel_win[e]) begin
-        req_d.out_port = req_d.out_port | route_q[e].out_port;
-        req_d.out_vc   = req_d.out_vc | route_q[e].out_vc;
-        req_d.length   = req_d.length | length_q[e];
-        req_d.tag      = req_d.tag | TAG_BITS'(e);
-        req_d.has_alt  = req_d.has_alt | route_q[e].has_alt;
-        req_d.order    = req_d.order | {route_q[e].ordered, route_q[e].bank};
-      end
-    end
-    req_d.cancel = cancel_any;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      req_valid <= 1'b0;
-      req       <= '0;
-    end else begin
-      req_valid <= (req_win != '0) || cancel_any;
-      req       <= req_d;
+      enter_hit[e]   = enter_valid && (enter_entry == TAG_BITS'(e));
+      route_hit[e]   = result_valid && valid_q[e] && !routed_q[e] && (slot_q[e] == result_slot);
+      target[e]      = {route_q[e].out_port, route_q[e].out_vc};
+      age_vec[e]     = age_q[e];
+      entry_class[e] = route_q[e].out_vc[VC_BITS-1];
     end
   end
 
@@ -283,63 +188,137 @@ module mr_ibuf_window
   end
 
   // --------------------------------------------------------------------------
-  // Request age
+  // Target counts
   // --------------------------------------------------------------------------
-  // A packet ages only while its request is the first ungranted one of this
-  // input for its output and VC, as in the tile slot, and carries that age
-  // into the fabric. A request that goes out behind pending ones of the same
-  // target holds its age at zero until every one of them has been granted or
-  // denied. ahead_q keeps those requests, because up to four are pending for
-  // one target and a moved packet can request after younger ones.
-  entry_vec_t ahead_q [NUM_ENTRIES];
+  entry_vec_t stale;
+  entry_vec_t slot_ok;
+  entry_vec_t held;
   entry_vec_t promote;
+  logic       bus_request;
+
+  assign bus_request = req_valid && !req.cancel;
+
+  mr_ibuf_window_count u_count (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .entry_valid    (valid_q),
+      .entry_routed   (routed_q),
+      .entry_requested(requested_q),
+      .entry_granted  (granted_q),
+      .entry_target   (target),
+      .enter_valid    (enter_valid),
+      .enter_entry    (enter_entry),
+      .enter_routed   (enter_routed),
+      .enter_target   ({enter_route.out_port, enter_route.out_vc}),
+      .route_hit      (route_hit),
+      .result_target  ({result_route.out_port, result_route.out_vc}),
+      .deny_hit       (deny_hit),
+      .bus_valid      (bus_request),
+      .bus_target     ({req.out_port, req.out_vc}),
+      .gnt_valid      (gnt_valid),
+      .gnt            (gnt),
+      .answered       (grant_hit | deny_hit),
+      .stale          (stale),
+      .slot_ok        (slot_ok),
+      .held           (held),
+      .promote        (promote)
+  );
+
+  // --------------------------------------------------------------------------
+  // Request choice
+  // --------------------------------------------------------------------------
+  // The order rule compares the routes of one VC with each other only.
+  entry_vec_t unrequested;
+  entry_vec_t order_ok;
+  entry_vec_t req_cand;
+  entry_vec_t req_win;
+  entry_vec_t cancel_cand;
+  entry_vec_t cancel_win;
+  logic       req_any;
+  logic       cancel_any;
+  entry_vec_t req_win_pick;
+  mr_req_t    req_d;
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      promote[e] = behind_q[e] && ((ahead_q[e] & pending) == '0);
+      unrequested[e] = valid_q[e] && routed_q[e] && (route_q[e].drop == DROP_NONE)
+                       && !requested_q[e];
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      behind_q <= '0;
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        ahead_q[e] <= '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int p = 0; p < WINDOW_K; p++) begin
+        order_ok[v*WINDOW_K+p] = 1'b1;
       end
-    end else begin
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        if (enter_valid && (enter_entry == TAG_BITS'(e))) begin
-          behind_q[e] <= 1'b0;
-          ahead_q[e]  <= '0;
-        end else if (req_win[e]) begin
-          behind_q[e] <= (pending & same_target_q[e]) != '0;
-          ahead_q[e]  <= pending & same_target_q[e];
-        end else begin
-          ahead_q[e] <= ahead_q[e] & pending;
-          if (promote[e]) begin
-            behind_q[e] <= 1'b0;
+      for (int low = 0; low < WINDOW_K; low++) begin
+        for (int high = low + 1; high < WINDOW_K; high++) begin
+          logic same;
+          logic low_first;
+          same = target[v*WINDOW_K+low] == target[v*WINDOW_K+high];
+          low_first = older_q[v][pair_index(low, high)];
+          if (same && unrequested[v*WINDOW_K+low] && low_first) begin
+            order_ok[v*WINDOW_K+high] = 1'b0;
+          end
+          if (same && unrequested[v*WINDOW_K+high] && !low_first) begin
+            order_ok[v*WINDOW_K+low] = 1'b0;
           end
         end
       end
     end
+
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      req_cand[e] = unrequested[e] && !stale[e] && slot_ok[e] && order_ok[e]
+                    && !(route_q[e].ordered && order_hold[e/WINDOW_K][route_q[e].bank]);
+      cancel_cand[e] = valid_q[e] && requested_q[e] && !granted_q[e] && !cancel_q[e]
+                       && route_q[e].has_alt && expire_q[e];
+    end
   end
 
-  // --------------------------------------------------------------------------
-  // Cancel choice
-  // --------------------------------------------------------------------------
-  // A request that has waited REROUTE_TIMEOUT cycles without a grant, and
-  // whose packet has an alternate, is cancelled at its tile. The cancel takes
-  // the request bus ahead of any request, oldest entry first. A cancel that
-  // crosses its grant is ignored by the tile, which no longer holds the tag.
+  mr_ibuf_window_pick u_req_pick (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cand  (req_cand),
+      .older (older_q),
+      .age   (age_vec),
+      .update(!cancel_any),
+      .win   (req_win_pick),
+      .any   (req_any)
+  );
+
+  mr_ibuf_window_pick u_cancel_pick (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cand  (cancel_cand),
+      .older (older_q),
+      .age   (age_vec),
+      .update(1'b1),
+      .win   (cancel_win),
+      .any   (cancel_any)
+  );
+
   always_comb begin
+    req_win = cancel_any ? '0 : req_win_pick;
+    req_d   = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      cancel_ok[e] = valid_q[e] && requested_q[e] && !granted_q[e] && !cancel_q[e]
-                     && route_q[e].has_alt && expire_q[e];
+      if (req_win[e] || cancel_win[e]) begin
+        req_d.out_port = req_d.out_port | route_q[e].out_port;
+        req_d.out_vc   = req_d.out_vc | route_q[e].out_vc;
+        req_d.length   = req_d.length | length_q[e];
+        req_d.tag      = req_d.tag | TAG_BITS'(e);
+        req_d.has_alt  = req_d.has_alt | route_q[e].has_alt;
+        req_d.order    = req_d.order | {route_q[e].ordered, route_q[e].bank};
+      end
     end
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      cancel_win[e] = cancel_ok[e] && ((cancel_ok & older_q[e]) == '0);
+    req_d.cancel = cancel_any;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+      req       <= '0;
+    end else begin
+      req_valid <= req_any || cancel_any;
+      req       <= req_d;
     end
-    cancel_any = cancel_ok != '0;
   end
 
   // --------------------------------------------------------------------------
@@ -348,13 +327,12 @@ module mr_ibuf_window
   // In the cycle a reservation lands in its counter the buffer is busy and
   // nothing else is chosen for it, so the registered fit flags never see a
   // counter that is about to drop.
-  logic       [ROOM_BITS-1:0] room_d      [NUM_BUFS];
+  logic       [ROOM_BITS-1:0] room_d     [NUM_BUFS];
   logic                       take_valid;
   logic       [ BUF_BITS-1:0] take_buf;
   logic       [ LEN_BITS-1:0] take_length;
   logic                       busy_valid;
   logic       [ BUF_BITS-1:0] busy_buf;
-  entry_vec_t                 busy;
   entry_vec_t                 room_fit_d;
 
   mr_ibuf_room u_room (
@@ -374,146 +352,134 @@ module mr_ibuf_window
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      busy[e] = busy_valid && (buf_of(route_q[e].out_port, route_q[e].out_vc) == busy_buf);
       room_fit_d[e] = room_d[buf_of(route_q[e].out_port, route_q[e].out_vc)] >
           ROOM_BITS'(length_q[e]);
     end
   end
 
   // --------------------------------------------------------------------------
-  // Dispatch choice
+  // Dispatch choice and fast start
   // --------------------------------------------------------------------------
-  // Drop packets go first, since they only need the read path. A granted
-  // packet is a candidate when its row buffer has room and no older granted
-  // packet of this input waits for the same row buffer. That test is taken
-  // from registers one cycle old, so the buffer chosen last cycle and grants
-  // taken last cycle are masked in again here.
-  entry_vec_t granted_live;
-  entry_vec_t send_ready_d;
-  entry_vec_t send_ready_q;
-  entry_vec_t grant_new_q;
-  entry_vec_t drop_cand;
-  entry_vec_t send_cand;
-  entry_vec_t sel_pool_vec;
-  entry_vec_t sel_win;
-  logic       sel_any;
-  logic       sel_drop;
+  entry_vec_t          granted_live;
+  entry_vec_t          drop_cand;
+  logic                sel_drop;
+  logic [TAG_BITS-1:0] sel_entry;
+  logic [TAG_BITS-1:0] fast_entry;
 
   always_comb begin
     granted_live = valid_q & granted_q & ~gnt_drop_q;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       drop_cand[e] = valid_q[e] && ((routed_q[e] && (route_q[e].drop != DROP_NONE))
                                     || (granted_q[e] && gnt_drop_q[e]));
-      send_ready_d[e] = granted_live[e] && room_fit_d[e]
-                        && ((granted_live & older_q[e] & same_buf_q[e]) == '0);
-      send_cand[e] = send_ready_q[e] && valid_q[e] && !busy[e]
-                     && ((grant_new_q & older_q[e] & same_buf_q[e]) == '0);
-    end
-
-    sel_drop     = drop_cand != '0;
-    sel_pool_vec = sel_drop ? drop_cand : send_cand;
-    sel_any      = sel_pool_vec != '0;
-    sel_push     = sel_any && queue_space;
-
-    sel_slot     = '0;
-    sel_length   = '0;
-    sel_route    = '0;
-    sel_pool     = 1'b0;
-    sel_epoch    = 1'b0;
-    sel_age      = '0;
-    sel_down     = 1'b0;
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      sel_win[e] = sel_pool_vec[e] && ((sel_pool_vec & older_q[e]) == '0);
-      if (sel_win[e]) begin
-        sel_slot   = sel_slot | slot_q[e];
-        sel_length = sel_length | length_q[e];
-        sel_route  = sel_route | route_q[e];
-        sel_pool   = sel_pool | gnt_pool_q[e];
-        sel_epoch  = sel_epoch | gnt_epoch_q[e];
-        sel_age    = sel_age | age_q[e];
-        sel_down   = sel_down | (granted_q[e] & gnt_drop_q[e]);
-      end
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Fast start
-  // --------------------------------------------------------------------------
-  // With the read engine idle and nothing granted, a grant starts its packet
-  // in the cycle it arrives, which keeps grant to first flit at two cycles.
-  logic                fast_base;
-  logic [TILE_DIM-1:0] fast_ok;
-  logic [TAG_BITS-1:0] fast_entry;
+  mr_ibuf_window_send u_send (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .entry_class (entry_class),
+      .room_fit    (room_fit_q),
+      .drop_cand   (drop_cand),
+      .granted_live(granted_live),
+      .gnt_valid   (gnt_valid),
+      .gnt         (gnt),
+      .queue_space (queue_space),
+      .engine_idle (engine_idle),
+      .queue_empty (queue_empty),
+      .busy_valid  (busy_valid),
+      .busy_buf    (busy_buf),
+      .sel_drop    (sel_drop),
+      .sel_push    (sel_push),
+      .sel_entry   (sel_entry),
+      .fast_valid  (fast_valid),
+      .fast_entry  (fast_entry)
+  );
+
+  assign sel_slot    = slot_q[sel_entry];
+  assign sel_length  = length_q[sel_entry];
+  assign sel_route   = route_q[sel_entry];
+  assign sel_pool    = gnt_pool_q[sel_entry];
+  assign sel_epoch   = gnt_epoch_q[sel_entry];
+  assign sel_age     = age_q[sel_entry];
+  assign sel_down    = granted_q[sel_entry] && gnt_drop_q[sel_entry];
+
+  assign fast_slot   = slot_q[fast_entry];
+  assign fast_length = length_q[fast_entry];
+  assign fast_route  = route_q[fast_entry];
+  assign fast_age    = age_q[fast_entry];
 
   always_comb begin
-    fast_base  = engine_idle && queue_empty && (granted_live == '0);
-    fast_valid = 1'b0;
-    fast_entry = '0;
     fast_pool  = 1'b0;
     fast_epoch = 1'b0;
     for (int c = TILE_DIM - 1; c >= 0; c--) begin
-      fast_ok[c] = gnt_valid[c] && !gnt[c].drop && !gnt[c].deny && room_fit_q[gnt[c].tag0]
-                   && !busy[gnt[c].tag0];
-      if (fast_ok[c]) begin
-        fast_valid = fast_base;
-        fast_entry = gnt[c].tag0;
+      if (gnt_valid[c] && (gnt[c].tag0 == fast_entry)) begin
         fast_pool  = gnt[c].pool;
         fast_epoch = gnt[c].epoch;
       end
     end
-    fast_slot   = slot_q[fast_entry];
-    fast_length = length_q[fast_entry];
-    fast_route  = route_q[fast_entry];
-    fast_age    = age_q[fast_entry];
   end
+
+  // room reservation
+  assign take_valid = fast_valid || (sel_push && !sel_drop);
+  assign take_buf = fast_valid ? buf_of(
+      fast_route.out_port, fast_route.out_vc
+  ) : buf_of(
+      sel_route.out_port, sel_route.out_vc
+  );
+  assign take_length = fast_valid ? fast_length : sel_length;
 
   // --------------------------------------------------------------------------
   // Entry update
   // --------------------------------------------------------------------------
-  entry_vec_t leave;
   entry_vec_t grant_take;
+  entry_vec_t on_bus;
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      leave[e] = (sel_push && sel_win[e]) || (fast_valid && (fast_entry == TAG_BITS'(e)));
+      leave[e] = (sel_push && (sel_entry == TAG_BITS'(e)))
+                 || (fast_valid && (fast_entry == TAG_BITS'(e)));
       grant_take[e] = grant_hit[e] && !(fast_valid && (fast_entry == TAG_BITS'(e)));
+      on_bus[e] = bus_request && (req.tag == TAG_BITS'(e));
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_q      <= '0;
-      routed_q     <= '0;
-      requested_q  <= '0;
-      granted_q    <= '0;
-      gnt_pool_q   <= '0;
-      gnt_epoch_q  <= '0;
-      gnt_drop_q   <= '0;
-      room_fit_q   <= '0;
-      send_ready_q <= '0;
-      grant_new_q  <= '0;
+      valid_q     <= '0;
+      routed_q    <= '0;
+      requested_q <= '0;
+      granted_q   <= '0;
+      gnt_pool_q  <= '0;
+      gnt_epoch_q <= '0;
+      gnt_drop_q  <= '0;
+      room_fit_q  <= '0;
+      older_q     <= '0;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        target_count_q[e] <= '0;
-        slot_q[e]         <= '0;
-        length_q[e]       <= '0;
-        route_q[e]        <= '0;
-        age_q[e]          <= '0;
-        older_q[e]        <= '0;
-        same_target_q[e]  <= '0;
-        same_buf_q[e]     <= '0;
+        slot_q[e]   <= '0;
+        length_q[e] <= '0;
+        route_q[e]  <= stored('0, e);
+        age_q[e]    <= '0;
       end
     end else begin
-      room_fit_q   <= room_fit_d;
-      send_ready_q <= send_ready_d;
-      grant_new_q  <= grant_take & ~grant_drop;
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        target_count_q[e] <= target_count_d[e];
-        same_target_q[e] <= same_target_d[e];
-        same_buf_q[e]    <= same_buf_d[e];
+      room_fit_q <= room_fit_d;
+
+      // order of entry within each VC
+      if (enter_valid) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          for (int low = 0; low < WINDOW_K; low++) begin
+            for (int high = low + 1; high < WINDOW_K; high++) begin
+              if (enter_hit[v*WINDOW_K+high]) begin
+                older_q[v][pair_index(low, high)] <= 1'b1;
+              end else if (enter_hit[v*WINDOW_K+low]) begin
+                older_q[v][pair_index(low, high)] <= 1'b0;
+              end
+            end
+          end
+        end
       end
 
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        if (enter_valid && (enter_entry == TAG_BITS'(e))) begin
+        if (enter_hit[e]) begin
           valid_q[e]     <= 1'b1;
           routed_q[e]    <= enter_routed;
           requested_q[e] <= 1'b0;
@@ -521,19 +487,14 @@ module mr_ibuf_window
           gnt_drop_q[e]  <= 1'b0;
           slot_q[e]      <= enter_slot;
           length_q[e]    <= enter_length;
-          route_q[e]     <= enter_route;
+          route_q[e]     <= stored(enter_route, e);
           age_q[e]       <= '0;
-          older_q[e]     <= valid_q;
         end else begin
-          if (enter_valid) begin
-            older_q[e][enter_entry] <= 1'b0;
-          end
-
           if (route_hit[e]) begin
             routed_q[e] <= 1'b1;
-            route_q[e]  <= result_route;
+            route_q[e]  <= stored(result_route, e);
           end else if (deny_hit[e]) begin
-            route_q[e] <= moved(route_q[e]);
+            route_q[e] <= stored(moved(route_q[e]), e);
           end
 
           if (req_win[e]) begin
@@ -560,8 +521,8 @@ module mr_ibuf_window
           if (req_win[e]) begin
             age_q[e] <= '0;
           end else if (promote[e]) begin
-            age_q[e] <= (wait_q[e] == '0) ? AGE_BITS'(1) : AGE_BITS'(2);
-          end else if (valid_q[e] && !behind_q[e] && (age_q[e] != AGE_MAX)) begin
+            age_q[e] <= on_bus[e] ? AGE_BITS'(1) : AGE_BITS'(2);
+          end else if (valid_q[e] && !held[e] && (age_q[e] != AGE_MAX)) begin
             age_q[e] <= age_q[e] + 1'b1;
           end
         end
@@ -580,13 +541,13 @@ module mr_ibuf_window
   logic [   OWED_BITS-1:0] revised_owed_q;
   logic [   OWED_BITS-1:0] nonmin_new;
   logic [   OWED_BITS-1:0] revised_new;
-  logic [TIMEOUT_BITS:0] wait_ahead [NUM_ENTRIES];
+  logic [TIMEOUT_BITS-1:0] expire_at;
 
   always_comb begin
+    expire_at   = (reroute_timeout > TIMEOUT_BITS'(2)) ? reroute_timeout - TIMEOUT_BITS'(2) : '0;
     nonmin_new  = '0;
     revised_new = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      wait_ahead[e] = (TIMEOUT_BITS + 1)'(wait_q[e]) + (TIMEOUT_BITS + 1)'(2);
       nonmin_new = nonmin_new + OWED_BITS'(deny_hit[e]);
       revised_new = revised_new + OWED_BITS'(deny_hit[e] && route_q[e].alt_revised
                                              && !route_q[e].revised);
@@ -611,13 +572,10 @@ module mr_ibuf_window
           if (wait_q[e] != '1) begin
             wait_q[e] <= wait_q[e] + 1'b1;
           end
-          expire_q[e] <= (reroute_timeout != '0)
-              && (wait_ahead[e] >= (TIMEOUT_BITS + 1)'(reroute_timeout));
+          expire_q[e] <= (reroute_timeout != '0) && (wait_q[e] >= expire_at);
         end
 
-        if (enter_valid && (enter_entry == TAG_BITS'(e))) begin
-          cancel_q[e] <= 1'b0;
-        end else if (grant_hit[e] || deny_hit[e]) begin
+        if (enter_hit[e] || grant_hit[e] || deny_hit[e]) begin
           cancel_q[e] <= 1'b0;
         end else if (cancel_win[e]) begin
           cancel_q[e] <= 1'b1;
@@ -631,17 +589,8 @@ module mr_ibuf_window
     end
   end
 
-  assign move_nonmin = nonmin_owed_q != '0;
+  assign move_nonmin  = nonmin_owed_q != '0;
   assign move_revised = revised_owed_q != '0;
-
-  // room reservation
-  assign take_valid = fast_valid || (sel_push && !sel_drop);
-  assign take_buf = fast_valid ? buf_of(
-      fast_route.out_port, fast_route.out_vc
-  ) : buf_of(
-      sel_route.out_port, sel_route.out_vc
-  );
-  assign take_length = fast_valid ? fast_length : sel_length;
 
   // ordered packets granted, by bank
   always_comb begin

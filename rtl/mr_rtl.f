@@ -16,6 +16,9 @@ rtl/mr_ibuf_free.sv
 rtl/mr_ibuf_store.sv
 rtl/mr_ibuf_route.sv
 rtl/mr_ibuf_room.sv
+rtl/mr_ibuf_window_count.sv
+rtl/mr_ibuf_window_pick.sv
+rtl/mr_ibuf_window_send.sv
 rtl/mr_ibuf_window.sv
 rtl/mr_ibuf_dispatch.sv
 rtl/mr_ibuf_order.sv

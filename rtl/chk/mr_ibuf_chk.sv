@@ -8,7 +8,8 @@ module mr_ibuf_chk
     localparam int NUM_ENTRIES = NUM_VCS * WINDOW_K,
     localparam int NUM_BUFS    = NUM_CLASSES * TILE_DIM,
     localparam int NUM_RAMS    = 6,
-    localparam int FILL_BITS   = SLOT_BITS + 1
+    localparam int FILL_BITS   = SLOT_BITS + 1,
+    localparam int NUM_PAIRS   = WINDOW_K * (WINDOW_K - 1) / 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -80,7 +81,7 @@ module mr_ibuf_chk
     input logic      [ NUM_ENTRIES-1:0] entry_requested,
     input logic      [ NUM_ENTRIES-1:0] entry_granted,
     input logic      [ NUM_ENTRIES-1:0] route_hit,
-    input logic      [ NUM_ENTRIES-1:0] entry_older    [NUM_ENTRIES],
+    input logic      [     NUM_VCS-1:0][NUM_PAIRS-1:0] entry_older,
     input mr_route_t                    entry_route    [NUM_ENTRIES],
     input logic      [    AGE_BITS-1:0] entry_age      [NUM_ENTRIES],
     input logic      [TIMEOUT_BITS-1:0] entry_wait     [NUM_ENTRIES],
@@ -112,6 +113,17 @@ module mr_ibuf_chk
     input logic    [    VC_BITS-1:0] flit_vc,
     input logic    [  TILE_BITS-1:0] flit_col
 );
+
+  // place a of a VC entered the window before place b
+  function automatic logic place_before(input logic [NUM_PAIRS-1:0] pairs, input int a,
+                                        input int b);
+    int low;
+    int high;
+    low  = (a < b) ? a : b;
+    high = (a < b) ? b : a;
+    return (a < b) ? pairs[low*(2*WINDOW_K-low-1)/2+(high-low-1)]
+        : !pairs[low*(2*WINDOW_K-low-1)/2+(high-low-1)];
+  endfunction
 
   // --------------------------------------------------------------------------
   // Slot ownership shadow
@@ -371,7 +383,7 @@ module mr_ibuf_chk
         for (int q = 0; q < WINDOW_K; q++) begin
           if (entry_valid[v*WINDOW_K+p] && entry_valid[v*WINDOW_K+q]
               && entry_routed[v*WINDOW_K+p] && !entry_routed[v*WINDOW_K+q]
-              && entry_older[v*WINDOW_K+p][v*WINDOW_K+q]) begin
+              && (p != q) && place_before(entry_older[v], q, p)) begin
             routed_in_order = 1'b0;
           end
         end

@@ -1,0 +1,189 @@
+// ============================================================================
+// mr_ibuf_window_count.sv : pending request counts and ranks per entry
+// ============================================================================
+
+module mr_ibuf_window_count
+  import mr_pkg::*;
+#(
+    localparam int NUM_ENTRIES = NUM_VCS * WINDOW_K,
+    localparam int TARGET_BITS = PORT_BITS + VC_BITS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // entry state
+    input logic [NUM_ENTRIES-1:0]                  entry_valid,
+    input logic [NUM_ENTRIES-1:0]                  entry_routed,
+    input logic [NUM_ENTRIES-1:0]                  entry_requested,
+    input logic [NUM_ENTRIES-1:0]                  entry_granted,
+    input logic [NUM_ENTRIES-1:0][TARGET_BITS-1:0] entry_target,
+
+    // new targets
+    input logic                   enter_valid,
+    input logic [   TAG_BITS-1:0] enter_entry,
+    input logic                   enter_routed,
+    input logic [TARGET_BITS-1:0] enter_target,
+    input logic [NUM_ENTRIES-1:0] route_hit,
+    input logic [TARGET_BITS-1:0] result_target,
+    input logic [NUM_ENTRIES-1:0] deny_hit,
+
+    // request bus and answers
+    input logic                   bus_valid,
+    input logic [TARGET_BITS-1:0] bus_target,
+    input logic                   gnt_valid[TILE_DIM],
+    input mr_gnt_t                gnt      [TILE_DIM],
+    input logic [NUM_ENTRIES-1:0] answered,
+
+    output logic [NUM_ENTRIES-1:0] stale,
+    output logic [NUM_ENTRIES-1:0] slot_ok,
+    output logic [NUM_ENTRIES-1:0] held,
+    output logic [NUM_ENTRIES-1:0] promote
+);
+
+  typedef logic [REQ_COUNT_BITS-1:0] count_t;
+
+  // set bits of a vector, saturating at REQ_SLOT_DEPTH
+  function automatic count_t count_bits(input logic [NUM_ENTRIES-1:0] bits);
+    count_t sum[NUM_ENTRIES];
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      sum[i] = count_t'(bits[i]);
+    end
+    for (int width = NUM_ENTRIES / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        if (sum[2*i] + sum[2*i+1] >= count_t'(REQ_SLOT_DEPTH)) begin
+          sum[i] = count_t'(REQ_SLOT_DEPTH);
+        end else begin
+          sum[i] = sum[2*i] + sum[2*i+1];
+        end
+      end
+    end
+    return sum[0];
+  endfunction
+
+  count_t                   count_q     [NUM_ENTRIES];
+  logic   [NUM_ENTRIES-1:0] stale_q;
+  logic   [NUM_ENTRIES-1:0] pending;
+  logic   [NUM_ENTRIES-1:0] counted;
+
+  // --------------------------------------------------------------------------
+  // Full compares
+  // --------------------------------------------------------------------------
+  // The set counted is the one that count_q holds in the next cycle: pending
+  // requests not answered now. The winner of this cycle is not pending yet,
+  // and the request on the bus is.
+  logic [NUM_ENTRIES-1:0] refresh_pick;
+  logic [   TAG_BITS-1:0] refresh_entry;
+  logic [NUM_ENTRIES-1:0] enter_same;
+  logic [NUM_ENTRIES-1:0] result_same;
+  logic [NUM_ENTRIES-1:0] refresh_same;
+  count_t                 enter_count;
+  count_t                 result_count;
+  count_t                 refresh_count;
+
+  always_comb begin
+    pending = entry_valid & entry_requested & ~entry_granted;
+    counted = pending & ~answered;
+
+    refresh_entry = '0;
+    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
+      if (stale_q[e]) begin
+        refresh_entry = TAG_BITS'(e);
+      end
+    end
+    refresh_pick = (stale_q != '0) ? (NUM_ENTRIES'(1) << refresh_entry) : '0;
+
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      enter_same[e]   = entry_target[e] == enter_target;
+      result_same[e]  = entry_target[e] == result_target;
+      refresh_same[e] = entry_target[e] == entry_target[refresh_entry];
+    end
+    enter_count   = count_bits(counted & enter_same);
+    result_count  = count_bits(counted & result_same);
+    refresh_count = count_bits(counted & refresh_same);
+  end
+
+  // --------------------------------------------------------------------------
+  // Answers per tile column
+  // --------------------------------------------------------------------------
+  // Both tags of a message come from one slot, so they share the target of
+  // tag0 and hold consecutive ranks.
+  logic   [TARGET_BITS-1:0] answer_target[TILE_DIM];
+  count_t                   answer_rank  [TILE_DIM];
+
+  always_comb begin
+    for (int c = 0; c < TILE_DIM; c++) begin
+      answer_target[c] = entry_target[gnt[c].tag0];
+      answer_rank[c]   = count_q[gnt[c].tag0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Updates
+  // --------------------------------------------------------------------------
+  logic   [NUM_ENTRIES-1:0] bus_same;
+  count_t                   count_d    [NUM_ENTRIES];
+  logic   [NUM_ENTRIES-1:0] fresh;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      logic   [TILE_BITS-1:0] col;
+      logic                   hit;
+      logic                   two;
+      count_t                 rank;
+      count_t                 drop;
+
+      col         = port_col(entry_target[e][TARGET_BITS-1-:PORT_BITS]);
+      hit         = gnt_valid[col] && (answer_target[col] == entry_target[e]);
+      two         = gnt[col].two;
+      rank        = answer_rank[col];
+      bus_same[e] = bus_valid && (bus_target == entry_target[e]);
+
+      // An entry that has not requested counts every answer of its target,
+      // a requested one only those ranked ahead of it.
+      drop        = '0;
+      if (hit && !entry_requested[e]) begin
+        drop = two ? count_t'(2) : count_t'(1);
+      end else if (hit) begin
+        drop = count_t'(rank < count_q[e]) + count_t'(two && ((rank + 1'b1) < count_q[e]));
+      end
+
+      count_d[e] = count_q[e] - drop;
+      if (!entry_requested[e] && bus_same[e]) begin
+        count_d[e] = count_d[e] + 1'b1;
+      end
+
+      fresh[e] = (enter_valid && enter_routed && (enter_entry == TAG_BITS'(e))) || route_hit[e]
+                 || refresh_pick[e];
+      if (enter_valid && enter_routed && (enter_entry == TAG_BITS'(e))) begin
+        count_d[e] = enter_count;
+      end else if (route_hit[e]) begin
+        count_d[e] = result_count;
+      end else if (refresh_pick[e]) begin
+        count_d[e] = refresh_count;
+      end
+
+      slot_ok[e] = (count_q[e] + count_t'(bus_same[e])) < count_t'(REQ_SLOT_DEPTH);
+      held[e]    = pending[e] && (count_q[e] != '0);
+      promote[e] = held[e] && (count_d[e] == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_q <= '0;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        count_q[e] <= '0;
+      end
+    end else begin
+      stale_q <= (stale_q & ~refresh_pick) | deny_hit;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (fresh[e] || (entry_valid[e] && entry_routed[e] && !stale_q[e])) begin
+          count_q[e] <= count_d[e];
+        end
+      end
+    end
+  end
+
+  assign stale = stale_q;
+
+endmodule
