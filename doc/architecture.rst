@@ -238,8 +238,8 @@ been dispatched or dropped. A window entry is named by its tag, the input VC
 in the upper three bits and the place in the lower three. A packet enters at
 the first free place of its VC, at most one packet per cycle for the whole
 input. A routed window packet requests once, at the earliest in the cycle
-after it enters the window, gets its route result or has its target count
-recomputed after a move. Requests leave one per cycle under two rules that
+after it enters the window, gets its route result or is moved to its
+alternate. Requests leave one per cycle under two rules that
 keep order and slot room. A packet may not request while an older packet of
 the same input VC for the same output and output VC has not requested. A
 packet may not request while four packets of this input for the same output
@@ -276,18 +276,18 @@ requested_q     1      The request has gone out and was not denied since
 granted_q       1      A grant was taken, with its pool, epoch and drop flag
 cancel_q        1      The cancel has gone out
 expire_q        1      The request has waited REROUTE_TIMEOUT - 1 cycles
-route_q         44     Route and alternate (mr_route_t), in_vc given by the tag
+route_q         25     Route without the alternate (mr_route_t), in_vc
+                       given by the tag and has_alt kept
 slot_q          9      Head slot
 length_q        4      Payload length
 age_q           10     Age (section 5)
-wait_q          16     Cycles since the request, saturating
+wait_q          16     Cycles since the request, held while expire_q is set
 count_q         3      Target count or rank (section 3.1.2)
-stale_q         1      The target count waits to be recomputed after a move
-next_q          6      Next entry of the grant list of its row buffer
+moving_q        1      Denied, waiting for its alternate route
 room_fit_q      1      The row buffer has room for the whole packet
 older_q         28     Per input VC, one bit per pair of places, set when
                        the lower place entered first
-head_q, tail_q  13     Per row buffer, the grant list (section 3.4)
+turn_q          3      Per row buffer, the input VC served next (3.4)
 ==============  =====  =====================================================
 
 3.1.2 Target counts
@@ -317,9 +317,8 @@ Event                     Compare
 ========================  ===========================================
 Routed packet enters      Enter cycle, with the route from the fill
 Route result              Result cycle, with the result
-Denial and move           From the cycle after the denial, one moved
-                          entry per cycle, lowest tag first, with the
-                          moved route. stale_q is set until then.
+Move to the alternate     Cycle the alternate arrives from the
+                          descriptor RAM (section 3.5)
 ========================  ===========================================
 
 Between compares count_q is kept up to date from the request bus and gnt.
@@ -336,12 +335,14 @@ message have the same target and consecutive ranks.
 3.1.3 Request choice
 ~~~~~~~~~~~~~~~~~~~~
 
-A routed entry that is not dropped, has not requested and whose count is not
-stale is a candidate when the rules below allow it.
+A routed entry that is not dropped, has not requested and is not waiting
+for its alternate is a candidate when the rules below allow it.
 
 - No older entry of its input VC that has not requested has the same
   target. The eight routes of a VC are compared with each other every cycle
-  (28 pairs per VC, 224 per input), and older_q gives the order.
+  (28 pairs per VC, 224 per input), and older_q gives the order. An older
+  entry of the VC that waits for its alternate (moving_q) holds back every
+  younger entry of the VC, because its new target is not known yet.
 - count_q, with the request on the bus, is below REQ_SLOT_DEPTH.
 - The ordered hold of its input VC and bank (section 3.6) is clear, or the
   packet is not ordered.
@@ -430,28 +431,30 @@ nothing until every packet of the old epoch has passed to mr_tx.
 ------------
 
 An input sends one packet at a time on its row bus, a flit per cycle, and may
-start before the tail has arrived. Every row buffer ({class, tile column},
-16 at full size) has a grant list of the window entries granted for it, in
-grant order, linked through next_q. A list head is ready when its packet
-fits in the row buffer's room and no reservation for that buffer lands in
-this cycle. Drop packets go first, lowest tag first, through the same read
-path without using the row bus. Otherwise the ready list heads are served
-round-robin over the row buffers.
+start before the tail has arrived. It takes a granted packet whose row
+buffer ({class, tile column}, 16 at full size) has room for the whole packet
+under the two rules below.
 
-Each tile column returns at most one grant message per cycle and a row
-buffer belongs to one column, so a list takes at most one message, of one or
-two tags, per cycle. A message with two tags appends both in tag0, tag1
-order. A fast start (below) takes its packet without entering a list.
+- Within an input VC, the granted packets of one row buffer leave in the
+  order in which they entered the window (older_q).
+- Across input VCs, each row buffer serves the VCs in turn. turn_q names the
+  first VC to look at, and the VC found holds the row buffer until its
+  packet fits. After a packet leaves, turn_q of its row buffer moves to the
+  VC after its own.
 
-Before the grant lists the input took the oldest granted packet by window
+Drop packets go first, lowest tag first, through the same read path without
+using the row bus. Among the packets that the rules allow, at most one per
+row buffer, the entry after the last one sent goes first. A row buffer whose
+reservation lands in this cycle offers nothing (section 3.1.1).
+
+Before this structure the input took the oldest granted packet by window
 entry order, among those that were the oldest granted packet of the input
-for their row buffer. Grant order replaces entry order within a row buffer
-because it needs one pointer per entry instead of a 64 x 64 order matrix.
-Packets of one input VC and one target request in VC order (section 3.1)
-and a slot grants in request order, so they still leave in VC order, which
-keeps ordered flows in order. Round-robin across row buffers replaces the
-oldest-first choice, because the buffers drain without condition and the
-arbiters behind them order packets by age. A packet that was truncated at intake
+for their row buffer. That order takes a 64 x 64 matrix. Packets of one
+input VC and one target leave in VC order, which keeps ordered flows in
+order, and the turn of a row buffer keeps a long packet from being passed by
+shorter ones of other VCs for ever, as the oldest-first rule did. The buffers
+drain without condition and the arbiters behind them order packets by age,
+so the choice across row buffers needs no age. A packet that was truncated at intake
 ends with its last stored flit marked tail and err, or with an extra tail flit
 that carries err and zero data when the truncation came after that flit left.
 
@@ -527,9 +530,10 @@ Cancel on the request bus                      q + REROUTE_TIMEOUT
 Slot off its lane                              q + REROUTE_TIMEOUT + 2
 Last column grant that reaches the slot        q + REROUTE_TIMEOUT + 3
 Denial decided in the slot                     q + REROUTE_TIMEOUT + 4
-Denial on gnt at the input, packet moved       q + REROUTE_TIMEOUT + 6
-Target count of the moved packet recomputed    q + REROUTE_TIMEOUT + 7
-Request on the alternate, at the earliest      q + REROUTE_TIMEOUT + 9
+Denial on gnt at the input                     q + REROUTE_TIMEOUT + 6
+Alternate read from the descriptor RAM         q + REROUTE_TIMEOUT + 7
+Packet moved, target count recomputed          q + REROUTE_TIMEOUT + 8
+Request on the alternate, at the earliest      q + REROUTE_TIMEOUT + 10
 =============================================  ==========================
 
 Further cancelled entries of the same slot are decided one per cycle after
@@ -541,17 +545,20 @@ take alt_port and alt_vc, nonminimal is set, inter_group takes
 alt_inter_group, revised takes alt_revised and has_alt is cleared. mr_vcsel
 sets alt_revised when the alternate is taken at the first local hop, or when
 the head is already revised. The packet is then routed and not requested, and
-requests again under the rules of section 3.1 once its target count has been
-recomputed. Moves are recomputed one per cycle, so several denials that
-reach an input together delay each other's new requests by a cycle each. A moved packet leaves the
+requests again under the rules of section 3.1. The window keeps the route
+without its alternate, so a denied packet reads the alternate from the
+descriptor RAM at its head slot in the cycle after the denial, and the fill
+of the window waits for that cycle (section 7.4). The slot is never written
+meanwhile, because it stays held until the packet leaves. Moves are read one
+per cycle, lowest tag first, so denials that reach an input together delay
+each other's moves by a cycle each. A moved packet leaves the
 request order of its first target, which is allowed because it is not
 ordered.
 
 CNT_NONMIN and CNT_REVISED count a move through the move_nonmin and
-move_revised strobes of mr_ibuf. mr_vcsel counts only packets that it routes
-Valiant, not those that stay minimal with an alternate, so a moved packet is
-counted once. Denials from several tiles can reach an input in one cycle, so
-mr_ibuf keeps a count of strobes owed and sends one per cycle.
+move_revised strobes of mr_ibuf, one cycle after the packet moves. mr_vcsel
+counts only packets that it routes Valiant, not those that stay minimal with
+an alternate, so a moved packet is counted once.
 
 The bound checkers listed below assert the rules of denial.
 
@@ -829,7 +836,9 @@ The route result is written to the descriptor RAM at its head slot, together
 with the head length, which waits for it in the route FIFO. A packet that
 finds the window of its VC full is queued on a wait list linked through the
 wait RAM. Both RAMs are read when the window fill picks a packet, one cycle
-before the packet enters the window. A result or list link that is written in
+before the packet enters the window. A denied window packet takes the
+descriptor read port in a cycle of its own for its alternate route (section
+3.5), and the fill picks nothing in that cycle. A result or list link that is written in
 that cycle is kept in a staging flop. A packet never enters the window from
 its wait list before its route result, because the fill passes over a list
 head whose slot still waits in the route FIFO.

@@ -12,6 +12,7 @@ rtl/chk/mr_ibuf_chk.sv
 rtl/chk/mr_age_arb_chk.sv
 rtl/chk/mr_ibuf_deny_chk.sv
 rtl/chk/mr_ibuf_order_chk.sv
+rtl/chk/mr_ibuf_window_chk.sv
 rtl/chk/mr_tile_slots_chk.sv
 rtl/chk/mr_tile_switch_chk.sv
 rtl/chk/mr_tile_deny_chk.sv

@@ -49,6 +49,9 @@ module mr_ibuf
   logic         [   LEN_BITS-1:0]                  enter_length;
   logic                                            enter_routed;
   mr_route_t                                       enter_route;
+  logic                                            alt_read_valid;
+  logic         [  SLOT_BITS-1:0]                  alt_read_slot;
+  mr_route_t                                       alt_route;
   logic                                            result_valid;
   logic         [  SLOT_BITS-1:0]                  result_slot;
   mr_route_t                                       result_route;
@@ -135,6 +138,9 @@ module mr_ibuf
       .enter_length(enter_length),
       .enter_routed(enter_routed),
       .enter_route (enter_route),
+      .alt_read_valid(alt_read_valid),
+      .alt_read_slot (alt_read_slot),
+      .alt_route     (alt_route),
       .result_valid(result_valid),
       .result_slot (result_slot),
       .result_vc   (result_vc),
@@ -156,6 +162,9 @@ module mr_ibuf
       .result_valid   (result_valid),
       .result_slot    (result_slot),
       .result_route   (result_route),
+      .alt_read_valid (alt_read_valid),
+      .alt_read_slot  (alt_read_slot),
+      .alt_route      (alt_route),
       .entry_valid    (entry_valid),
       .req_valid      (req_valid),
       .req            (req),

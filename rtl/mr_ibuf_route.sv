@@ -29,6 +29,11 @@ module mr_ibuf_route
     output logic                      enter_routed,
     output mr_route_t                 enter_route,
 
+    // alternate route of a denied packet, read one cycle after the request
+    input  logic                      alt_read_valid,
+    input  logic      [SLOT_BITS-1:0] alt_read_slot,
+    output mr_route_t                 alt_route,
+
     // route result with its head slot
     output logic                      result_valid,
     output logic      [SLOT_BITS-1:0] result_slot,
@@ -172,7 +177,7 @@ module mr_ibuf_route
     end
 
     fill_from  = (fill_after != '0) ? fill_after : fill_ok;
-    pick_valid = fill_ok != '0;
+    pick_valid = (fill_ok != '0) && !alt_read_valid;
     pick_vc    = '0;
     for (int v = NUM_VCS - 1; v >= 0; v--) begin
       if (fill_from[v]) begin
@@ -195,7 +200,9 @@ module mr_ibuf_route
   // Descriptor and wait RAMs
   // --------------------------------------------------------------------------
   // Both are read in stage A. A word written in that same cycle is kept in
-  // a flop for stage B instead.
+  // a flop for stage B instead. A denied packet takes the descriptor read
+  // port for its alternate, and the fill waits for that cycle. Its slot is
+  // never written meanwhile, because it is held until the packet leaves.
   assign desc_in.length = result_length;
   assign desc_in.route = rtres.route;
 
@@ -207,10 +214,12 @@ module mr_ibuf_route
       .wr_en  (rtres.valid),
       .wr_addr(result_slot),
       .wr_data(desc_in),
-      .rd_en  (pick_valid && !(rtres.valid && (result_slot == pick_slot))),
-      .rd_addr(pick_slot),
+      .rd_en  (alt_read_valid || (pick_valid && !(rtres.valid && (result_slot == pick_slot)))),
+      .rd_addr(alt_read_valid ? alt_read_slot : pick_slot),
       .rd_data(desc_out)
   );
+
+  assign alt_route = desc_out.route;
 
   mr_ram_1r1w #(
       .DEPTH(IBUF_FLITS),

@@ -25,6 +25,14 @@ module mr_ibuf_window
     input logic      [SLOT_BITS-1:0] result_slot,
     input mr_route_t                 result_route,
 
+    // alternate route of a denied packet from the descriptor RAM, of which
+    // only the alternate fields are read
+    output logic                      alt_read_valid,
+    output logic      [SLOT_BITS-1:0] alt_read_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mr_route_t                 alt_route,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     output logic [NUM_ENTRIES-1:0] entry_valid,
 
     // request bus
@@ -87,15 +95,30 @@ module mr_ibuf_window
   endfunction
 
   // the packet on its alternate, as if routed there
-  function automatic mr_route_t moved(input mr_route_t route);
+  function automatic mr_route_t moved(input mr_route_t route, input logic [PORT_BITS-1:0] port,
+                                      input logic [VC_BITS-1:0] vc,
+                                      input logic [GROUP_BITS-1:0] group, input logic revised);
     mr_route_t result;
     result             = route;
-    result.out_port    = route.alt_port;
-    result.out_vc      = route.alt_vc;
+    result.out_port    = port;
+    result.out_vc      = vc;
     result.nonminimal  = 1'b1;
-    result.inter_group = route.alt_inter_group;
-    result.revised     = route.alt_revised;
+    result.inter_group = group;
+    result.revised     = revised;
     result.has_alt     = 1'b0;
+    return result;
+  endfunction
+
+  // one-hot of a tag, through the VC and place halves
+  function automatic logic [NUM_ENTRIES-1:0] onehot(input logic [TAG_BITS-1:0] tag);
+    logic [ NUM_VCS-1:0] vc_bits;
+    logic [WINDOW_K-1:0] place_bits;
+    logic [NUM_ENTRIES-1:0] result;
+    vc_bits    = NUM_VCS'(1) << tag[TAG_BITS-1-:VC_BITS];
+    place_bits = WINDOW_K'(1) << tag[WIN_BITS-1:0];
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      result[e] = vc_bits[e/WINDOW_K] && place_bits[e%WINDOW_K];
+    end
     return result;
   endfunction
 
@@ -104,11 +127,16 @@ module mr_ibuf_window
     return low * (2 * WINDOW_K - low - 1) / 2 + (high - low - 1);
   endfunction
 
-  // the input VC is given by the tag and not stored
+  // The input VC is given by the tag. The alternate stays in the descriptor
+  // RAM, which is read again on a denial.
   function automatic mr_route_t stored(input mr_route_t route, input int e);
     mr_route_t result;
-    result       = route;
-    result.in_vc = VC_BITS'(e / WINDOW_K);
+    result                 = route;
+    result.in_vc           = VC_BITS'(e / WINDOW_K);
+    result.alt_port        = '0;
+    result.alt_vc          = '0;
+    result.alt_inter_group = '0;
+    result.alt_revised     = 1'b0;
     return result;
   endfunction
 
@@ -140,16 +168,18 @@ module mr_ibuf_window
   logic       [ NUM_ENTRIES-1:0][TARGET_BITS-1:0] target;
   logic       [ NUM_ENTRIES-1:0][   AGE_BITS-1:0] age_vec;
   entry_vec_t                                   entry_class;
+  logic       [ NUM_ENTRIES-1:0][   BUF_BITS-1:0] entry_buf;
 
   assign entry_valid = valid_q;
 
   always_comb begin
+    enter_hit = enter_valid ? onehot(enter_entry) : '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      enter_hit[e]   = enter_valid && (enter_entry == TAG_BITS'(e));
       route_hit[e]   = result_valid && valid_q[e] && !routed_q[e] && (slot_q[e] == result_slot);
       target[e]      = {route_q[e].out_port, route_q[e].out_vc};
       age_vec[e]     = age_q[e];
       entry_class[e] = route_q[e].out_vc[VC_BITS-1];
+      entry_buf[e]   = buf_of(route_q[e].out_port, route_q[e].out_vc);
     end
   end
 
@@ -160,37 +190,32 @@ module mr_ibuf_window
   entry_vec_t grant_epoch;
   entry_vec_t grant_drop;
 
+  // A tag is answered only by the column of its output, so the flags of an
+  // entry come from that column's message.
+  logic [NUM_ENTRIES-1:0] named[TILE_DIM];
+
   always_comb begin
-    grant_hit   = '0;
-    grant_pool  = '0;
-    grant_epoch = '0;
-    grant_drop  = '0;
-    deny_hit    = '0;
     for (int c = 0; c < TILE_DIM; c++) begin
-      if (gnt_valid[c] && gnt[c].deny) begin
-        deny_hit[gnt[c].tag0] = 1'b1;
-        if (gnt[c].two) begin
-          deny_hit[gnt[c].tag1] = 1'b1;
-        end
-      end else if (gnt_valid[c]) begin
-        grant_hit[gnt[c].tag0]   = 1'b1;
-        grant_pool[gnt[c].tag0]  = gnt[c].pool;
-        grant_epoch[gnt[c].tag0] = gnt[c].epoch;
-        grant_drop[gnt[c].tag0]  = gnt[c].drop;
-        if (gnt[c].two) begin
-          grant_hit[gnt[c].tag1]   = 1'b1;
-          grant_pool[gnt[c].tag1]  = gnt[c].pool;
-          grant_epoch[gnt[c].tag1] = gnt[c].epoch;
-          grant_drop[gnt[c].tag1]  = gnt[c].drop;
-        end
-      end
+      named[c] = gnt_valid[c] ? (onehot(gnt[c].tag0) | (gnt[c].two ? onehot(gnt[c].tag1) : '0)) : '0;
+    end
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      logic [TILE_BITS-1:0] col;
+      logic                 hit;
+      col = port_col(route_q[e].out_port);
+      hit = named[col][e];
+      deny_hit[e]    = hit && gnt[col].deny;
+      grant_hit[e]   = hit && !gnt[col].deny;
+      grant_pool[e]  = gnt[col].pool;
+      grant_epoch[e] = gnt[col].epoch;
+      grant_drop[e]  = gnt[col].drop;
     end
   end
 
   // --------------------------------------------------------------------------
   // Target counts
   // --------------------------------------------------------------------------
-  entry_vec_t stale;
+  entry_vec_t moving_q;
+  entry_vec_t move_hit;
   entry_vec_t slot_ok;
   entry_vec_t held;
   entry_vec_t promote;
@@ -206,19 +231,17 @@ module mr_ibuf_window
       .entry_requested(requested_q),
       .entry_granted  (granted_q),
       .entry_target   (target),
-      .enter_valid    (enter_valid),
-      .enter_entry    (enter_entry),
-      .enter_routed   (enter_routed),
+      .enter_hit      (enter_routed ? enter_hit : '0),
       .enter_target   ({enter_route.out_port, enter_route.out_vc}),
       .route_hit      (route_hit),
       .result_target  ({result_route.out_port, result_route.out_vc}),
-      .deny_hit       (deny_hit),
+      .move_hit       (move_hit),
+      .move_target    ({alt_route.alt_port, alt_route.alt_vc}),
       .bus_valid      (bus_request),
       .bus_target     ({req.out_port, req.out_vc}),
       .gnt_valid      (gnt_valid),
       .gnt            (gnt),
       .answered       (grant_hit | deny_hit),
-      .stale          (stale),
       .slot_ok        (slot_ok),
       .held           (held),
       .promote        (promote)
@@ -227,7 +250,9 @@ module mr_ibuf_window
   // --------------------------------------------------------------------------
   // Request choice
   // --------------------------------------------------------------------------
-  // The order rule compares the routes of one VC with each other only.
+  // The order rule compares the routes of one VC with each other only. A
+  // packet that waits for its alternate has no valid target yet, so it holds
+  // back every younger packet of its VC until it has moved.
   entry_vec_t unrequested;
   entry_vec_t order_ok;
   entry_vec_t req_cand;
@@ -236,7 +261,6 @@ module mr_ibuf_window
   entry_vec_t cancel_win;
   logic       req_any;
   logic       cancel_any;
-  entry_vec_t req_win_pick;
   mr_req_t    req_d;
 
   always_comb begin
@@ -255,10 +279,11 @@ module mr_ibuf_window
           logic low_first;
           same = target[v*WINDOW_K+low] == target[v*WINDOW_K+high];
           low_first = older_q[v][pair_index(low, high)];
-          if (same && unrequested[v*WINDOW_K+low] && low_first) begin
+          if ((same || moving_q[v*WINDOW_K+low]) && unrequested[v*WINDOW_K+low] && low_first) begin
             order_ok[v*WINDOW_K+high] = 1'b0;
           end
-          if (same && unrequested[v*WINDOW_K+high] && !low_first) begin
+          if ((same || moving_q[v*WINDOW_K+high]) && unrequested[v*WINDOW_K+high] && !low_first)
+          begin
             order_ok[v*WINDOW_K+low] = 1'b0;
           end
         end
@@ -266,40 +291,37 @@ module mr_ibuf_window
     end
 
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      req_cand[e] = unrequested[e] && !stale[e] && slot_ok[e] && order_ok[e]
+      req_cand[e] = unrequested[e] && !moving_q[e] && slot_ok[e] && order_ok[e]
                     && !(route_q[e].ordered && order_hold[e/WINDOW_K][route_q[e].bank]);
       cancel_cand[e] = valid_q[e] && requested_q[e] && !granted_q[e] && !cancel_q[e]
                        && route_q[e].has_alt && expire_q[e];
     end
   end
 
-  mr_ibuf_window_pick u_req_pick (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .cand  (req_cand),
-      .older (older_q),
-      .age   (age_vec),
-      .update(!cancel_any),
-      .win   (req_win_pick),
-      .any   (req_any)
-  );
+  // Cancels go ahead of requests and share one choice with them.
+  entry_vec_t pick_cand;
+  entry_vec_t pick_win;
 
-  mr_ibuf_window_pick u_cancel_pick (
+  assign cancel_any = cancel_cand != '0;
+  assign pick_cand  = cancel_any ? cancel_cand : req_cand;
+
+  mr_ibuf_window_pick u_pick (
       .clk   (clk),
       .rst_n (rst_n),
-      .cand  (cancel_cand),
+      .cand  (pick_cand),
       .older (older_q),
       .age   (age_vec),
       .update(1'b1),
-      .win   (cancel_win),
-      .any   (cancel_any)
+      .win   (pick_win),
+      .any   (req_any)
   );
 
   always_comb begin
-    req_win = cancel_any ? '0 : req_win_pick;
-    req_d   = '0;
+    req_win    = cancel_any ? '0 : pick_win;
+    cancel_win = cancel_any ? pick_win : '0;
+    req_d      = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      if (req_win[e] || cancel_win[e]) begin
+      if (pick_win[e]) begin
         req_d.out_port = req_d.out_port | route_q[e].out_port;
         req_d.out_vc   = req_d.out_vc | route_q[e].out_vc;
         req_d.length   = req_d.length | length_q[e];
@@ -316,7 +338,7 @@ module mr_ibuf_window
       req_valid <= 1'b0;
       req       <= '0;
     end else begin
-      req_valid <= req_any || cancel_any;
+      req_valid <= req_any;
       req       <= req_d;
     end
   end
@@ -352,7 +374,7 @@ module mr_ibuf_window
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      room_fit_d[e] = room_d[buf_of(route_q[e].out_port, route_q[e].out_vc)] >
+      room_fit_d[e] = room_d[entry_buf[e]] >
           ROOM_BITS'(length_q[e]);
     end
   end
@@ -365,6 +387,7 @@ module mr_ibuf_window
   logic                sel_drop;
   logic [TAG_BITS-1:0] sel_entry;
   logic [TAG_BITS-1:0] fast_entry;
+  logic [TILE_BITS-1:0] fast_col;
 
   always_comb begin
     granted_live = valid_q & granted_q & ~gnt_drop_q;
@@ -378,9 +401,11 @@ module mr_ibuf_window
       .clk         (clk),
       .rst_n       (rst_n),
       .entry_class (entry_class),
+      .entry_buf   (entry_buf),
       .room_fit    (room_fit_q),
       .drop_cand   (drop_cand),
       .granted_live(granted_live),
+      .older       (older_q),
       .gnt_valid   (gnt_valid),
       .gnt         (gnt),
       .queue_space (queue_space),
@@ -392,32 +417,48 @@ module mr_ibuf_window
       .sel_push    (sel_push),
       .sel_entry   (sel_entry),
       .fast_valid  (fast_valid),
-      .fast_entry  (fast_entry)
+      .fast_entry  (fast_entry),
+      .fast_col    (fast_col)
   );
+
+  // Outputs
+  // A fast start and a choice of a packet that is not dropped never meet,
+  // because a fast start needs no packet granted. The fields that only a
+  // sent packet uses are therefore read once, from the fast entry when there
+  // is one. The alternate route and the ordered bit are not passed on.
+  logic      [TAG_BITS-1:0] send_entry;
+  mr_route_t                send_route;
+
+  assign send_entry  = fast_valid ? fast_entry : sel_entry;
+
+  always_comb begin
+    send_route                 = '0;
+    send_route.out_port        = route_q[send_entry].out_port;
+    send_route.out_vc          = route_q[send_entry].out_vc;
+    send_route.nonminimal      = route_q[send_entry].nonminimal;
+    send_route.inter_group     = route_q[send_entry].inter_group;
+    send_route.revised         = route_q[send_entry].revised;
+    send_route.bank            = route_q[send_entry].bank;
+
+    sel_route                  = send_route;
+    sel_route.drop             = route_q[sel_entry].drop;
+    sel_route.in_vc            = sel_entry[TAG_BITS-1-:VC_BITS];
+    fast_route                 = send_route;
+    fast_route.in_vc           = fast_entry[TAG_BITS-1-:VC_BITS];
+  end
 
   assign sel_slot    = slot_q[sel_entry];
   assign sel_length  = length_q[sel_entry];
-  assign sel_route   = route_q[sel_entry];
-  assign sel_pool    = gnt_pool_q[sel_entry];
-  assign sel_epoch   = gnt_epoch_q[sel_entry];
-  assign sel_age     = age_q[sel_entry];
+  assign sel_pool    = gnt_pool_q[send_entry];
+  assign sel_epoch   = gnt_epoch_q[send_entry];
+  assign sel_age     = age_q[send_entry];
   assign sel_down    = granted_q[sel_entry] && gnt_drop_q[sel_entry];
 
   assign fast_slot   = slot_q[fast_entry];
   assign fast_length = length_q[fast_entry];
-  assign fast_route  = route_q[fast_entry];
-  assign fast_age    = age_q[fast_entry];
-
-  always_comb begin
-    fast_pool  = 1'b0;
-    fast_epoch = 1'b0;
-    for (int c = TILE_DIM - 1; c >= 0; c--) begin
-      if (gnt_valid[c] && (gnt[c].tag0 == fast_entry)) begin
-        fast_pool  = gnt[c].pool;
-        fast_epoch = gnt[c].epoch;
-      end
-    end
-  end
+  assign fast_age    = age_q[send_entry];
+  assign fast_pool   = gnt[fast_col].pool;
+  assign fast_epoch  = gnt[fast_col].epoch;
 
   // room reservation
   assign take_valid = fast_valid || (sel_push && !sel_drop);
@@ -434,13 +475,13 @@ module mr_ibuf_window
   entry_vec_t grant_take;
   entry_vec_t on_bus;
 
+  entry_vec_t fast_hit;
+
   always_comb begin
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      leave[e] = (sel_push && (sel_entry == TAG_BITS'(e)))
-                 || (fast_valid && (fast_entry == TAG_BITS'(e)));
-      grant_take[e] = grant_hit[e] && !(fast_valid && (fast_entry == TAG_BITS'(e)));
-      on_bus[e] = bus_request && (req.tag == TAG_BITS'(e));
-    end
+    fast_hit   = fast_valid ? onehot(fast_entry) : '0;
+    leave      = (sel_push ? onehot(sel_entry) : '0) | fast_hit;
+    grant_take = grant_hit & ~fast_hit;
+    on_bus     = bus_request ? onehot(req.tag) : '0;
   end
 
   always_ff @(posedge clk) begin
@@ -493,8 +534,9 @@ module mr_ibuf_window
           if (route_hit[e]) begin
             routed_q[e] <= 1'b1;
             route_q[e]  <= stored(result_route, e);
-          end else if (deny_hit[e]) begin
-            route_q[e] <= stored(moved(route_q[e]), e);
+          end else if (move_hit[e]) begin
+            route_q[e] <= stored(moved(route_q[e], alt_route.alt_port, alt_route.alt_vc,
+                                       alt_route.alt_inter_group, alt_route.alt_revised), e);
           end
 
           if (req_win[e]) begin
@@ -531,35 +573,20 @@ module mr_ibuf_window
   end
 
   // --------------------------------------------------------------------------
-  // Request wait and moves
+  // Request wait
   // --------------------------------------------------------------------------
   // expire_q is set once the request has been on the bus REROUTE_TIMEOUT - 1
-  // cycles, so its cancel goes out REROUTE_TIMEOUT cycles after it.
-  localparam int OWED_BITS = TAG_BITS + 1;
-
-  logic [   OWED_BITS-1:0] nonmin_owed_q;
-  logic [   OWED_BITS-1:0] revised_owed_q;
-  logic [   OWED_BITS-1:0] nonmin_new;
-  logic [   OWED_BITS-1:0] revised_new;
+  // cycles, so its cancel goes out REROUTE_TIMEOUT cycles after it. The wait
+  // stops while expire_q is set, which keeps it below the timeout without a
+  // saturation test, and goes on if the timeout is raised.
   logic [TIMEOUT_BITS-1:0] expire_at;
 
-  always_comb begin
-    expire_at   = (reroute_timeout > TIMEOUT_BITS'(2)) ? reroute_timeout - TIMEOUT_BITS'(2) : '0;
-    nonmin_new  = '0;
-    revised_new = '0;
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      nonmin_new = nonmin_new + OWED_BITS'(deny_hit[e]);
-      revised_new = revised_new + OWED_BITS'(deny_hit[e] && route_q[e].alt_revised
-                                             && !route_q[e].revised);
-    end
-  end
+  assign expire_at = (reroute_timeout > TIMEOUT_BITS'(2)) ? reroute_timeout - TIMEOUT_BITS'(2) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cancel_q       <= '0;
-      expire_q       <= '0;
-      nonmin_owed_q  <= '0;
-      revised_owed_q <= '0;
+      cancel_q <= '0;
+      expire_q <= '0;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         wait_q[e] <= '0;
       end
@@ -569,7 +596,7 @@ module mr_ibuf_window
           wait_q[e]   <= '0;
           expire_q[e] <= reroute_timeout == TIMEOUT_BITS'(1);
         end else begin
-          if (wait_q[e] != '1) begin
+          if (!expire_q[e]) begin
             wait_q[e] <= wait_q[e] + 1'b1;
           end
           expire_q[e] <= (reroute_timeout != '0) && (wait_q[e] >= expire_at);
@@ -581,16 +608,54 @@ module mr_ibuf_window
           cancel_q[e] <= 1'b1;
         end
       end
-
-      // One strobe per cycle, so moves that arrive together are counted in
-      // the following cycles.
-      nonmin_owed_q  <= nonmin_owed_q + nonmin_new - OWED_BITS'(nonmin_owed_q != '0);
-      revised_owed_q <= revised_owed_q + revised_new - OWED_BITS'(revised_owed_q != '0);
     end
   end
 
-  assign move_nonmin  = nonmin_owed_q != '0;
-  assign move_revised = revised_owed_q != '0;
+  // --------------------------------------------------------------------------
+  // Moves
+  // --------------------------------------------------------------------------
+  // A denied packet waits in moving_q until its alternate has been read, one
+  // packet per cycle, lowest tag first. The route and the target count are
+  // written together in the cycle the RAM word arrives.
+  logic [TAG_BITS-1:0] read_entry;
+  logic                alt_valid_q;
+  logic [TAG_BITS-1:0] alt_entry_q;
+  logic                move_nonmin_q;
+  logic                move_revised_q;
+  entry_vec_t          read_wait;
+
+  always_comb begin
+    move_hit   = alt_valid_q ? (NUM_ENTRIES'(1) << alt_entry_q) : '0;
+    read_wait  = moving_q & ~move_hit;
+    read_entry = '0;
+    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
+      if (read_wait[e]) begin
+        read_entry = TAG_BITS'(e);
+      end
+    end
+    alt_read_valid = read_wait != '0;
+  end
+
+  assign alt_read_slot = slot_q[read_entry];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      moving_q       <= '0;
+      alt_valid_q    <= 1'b0;
+      alt_entry_q    <= '0;
+      move_nonmin_q  <= 1'b0;
+      move_revised_q <= 1'b0;
+    end else begin
+      moving_q       <= (moving_q & ~move_hit) | deny_hit;
+      alt_valid_q    <= alt_read_valid;
+      alt_entry_q    <= read_entry;
+      move_nonmin_q  <= alt_valid_q;
+      move_revised_q <= alt_valid_q && alt_route.alt_revised && !route_q[alt_entry_q].revised;
+    end
+  end
+
+  assign move_nonmin  = move_nonmin_q;
+  assign move_revised = move_revised_q;
 
   // ordered packets granted, by bank
   always_comb begin

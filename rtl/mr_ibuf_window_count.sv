@@ -19,13 +19,12 @@ module mr_ibuf_window_count
     input logic [NUM_ENTRIES-1:0][TARGET_BITS-1:0] entry_target,
 
     // new targets
-    input logic                   enter_valid,
-    input logic [   TAG_BITS-1:0] enter_entry,
-    input logic                   enter_routed,
+    input logic [NUM_ENTRIES-1:0] enter_hit,
     input logic [TARGET_BITS-1:0] enter_target,
     input logic [NUM_ENTRIES-1:0] route_hit,
     input logic [TARGET_BITS-1:0] result_target,
-    input logic [NUM_ENTRIES-1:0] deny_hit,
+    input logic [NUM_ENTRIES-1:0] move_hit,
+    input logic [TARGET_BITS-1:0] move_target,
 
     // request bus and answers
     input logic                   bus_valid,
@@ -34,7 +33,6 @@ module mr_ibuf_window_count
     input mr_gnt_t                gnt      [TILE_DIM],
     input logic [NUM_ENTRIES-1:0] answered,
 
-    output logic [NUM_ENTRIES-1:0] stale,
     output logic [NUM_ENTRIES-1:0] slot_ok,
     output logic [NUM_ENTRIES-1:0] held,
     output logic [NUM_ENTRIES-1:0] promote
@@ -61,7 +59,6 @@ module mr_ibuf_window_count
   endfunction
 
   count_t                   count_q     [NUM_ENTRIES];
-  logic   [NUM_ENTRIES-1:0] stale_q;
   logic   [NUM_ENTRIES-1:0] pending;
   logic   [NUM_ENTRIES-1:0] counted;
 
@@ -71,48 +68,44 @@ module mr_ibuf_window_count
   // The set counted is the one that count_q holds in the next cycle: pending
   // requests not answered now. The winner of this cycle is not pending yet,
   // and the request on the bus is.
-  logic [NUM_ENTRIES-1:0] refresh_pick;
-  logic [   TAG_BITS-1:0] refresh_entry;
   logic [NUM_ENTRIES-1:0] enter_same;
   logic [NUM_ENTRIES-1:0] result_same;
-  logic [NUM_ENTRIES-1:0] refresh_same;
+  logic [NUM_ENTRIES-1:0] move_same;
   count_t                 enter_count;
   count_t                 result_count;
-  count_t                 refresh_count;
+  count_t                 move_count;
 
   always_comb begin
     pending = entry_valid & entry_requested & ~entry_granted;
     counted = pending & ~answered;
-
-    refresh_entry = '0;
-    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
-      if (stale_q[e]) begin
-        refresh_entry = TAG_BITS'(e);
-      end
-    end
-    refresh_pick = (stale_q != '0) ? (NUM_ENTRIES'(1) << refresh_entry) : '0;
-
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      enter_same[e]   = entry_target[e] == enter_target;
-      result_same[e]  = entry_target[e] == result_target;
-      refresh_same[e] = entry_target[e] == entry_target[refresh_entry];
+      enter_same[e]  = entry_target[e] == enter_target;
+      result_same[e] = entry_target[e] == result_target;
+      move_same[e]   = entry_target[e] == move_target;
     end
-    enter_count   = count_bits(counted & enter_same);
-    result_count  = count_bits(counted & result_same);
-    refresh_count = count_bits(counted & refresh_same);
+    enter_count  = count_bits(counted & enter_same);
+    result_count = count_bits(counted & result_same);
+    move_count   = count_bits(counted & move_same);
   end
 
   // --------------------------------------------------------------------------
   // Answers per tile column
   // --------------------------------------------------------------------------
   // Both tags of a message come from one slot, so they share the target of
-  // tag0 and hold consecutive ranks.
-  logic   [TARGET_BITS-1:0] answer_target[TILE_DIM];
-  count_t                   answer_rank  [TILE_DIM];
+  // tag0 and hold consecutive ranks. The output column of that target is the
+  // column of the message, so only its row and VC are looked up.
+  localparam int ROW_VC_BITS = TILE_BITS + VC_BITS;
+
+  logic   [ROW_VC_BITS-1:0] row_vc       [NUM_ENTRIES];
+  logic   [ROW_VC_BITS-1:0] answer_row_vc[   TILE_DIM];
+  count_t                   answer_rank  [   TILE_DIM];
 
   always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      row_vc[e] = {port_row(entry_target[e][TARGET_BITS-1-:PORT_BITS]), entry_target[e][VC_BITS-1:0]};
+    end
     for (int c = 0; c < TILE_DIM; c++) begin
-      answer_target[c] = entry_target[gnt[c].tag0];
+      answer_row_vc[c] = row_vc[gnt[c].tag0];
       answer_rank[c]   = count_q[gnt[c].tag0];
     end
   end
@@ -133,7 +126,7 @@ module mr_ibuf_window_count
       count_t                 drop;
 
       col         = port_col(entry_target[e][TARGET_BITS-1-:PORT_BITS]);
-      hit         = gnt_valid[col] && (answer_target[col] == entry_target[e]);
+      hit         = gnt_valid[col] && (answer_row_vc[col] == row_vc[e]);
       two         = gnt[col].two;
       rank        = answer_rank[col];
       bus_same[e] = bus_valid && (bus_target == entry_target[e]);
@@ -152,14 +145,13 @@ module mr_ibuf_window_count
         count_d[e] = count_d[e] + 1'b1;
       end
 
-      fresh[e] = (enter_valid && enter_routed && (enter_entry == TAG_BITS'(e))) || route_hit[e]
-                 || refresh_pick[e];
-      if (enter_valid && enter_routed && (enter_entry == TAG_BITS'(e))) begin
+      fresh[e] = enter_hit[e] || route_hit[e] || move_hit[e];
+      if (enter_hit[e]) begin
         count_d[e] = enter_count;
       end else if (route_hit[e]) begin
         count_d[e] = result_count;
-      end else if (refresh_pick[e]) begin
-        count_d[e] = refresh_count;
+      end else if (move_hit[e]) begin
+        count_d[e] = move_count;
       end
 
       slot_ok[e] = (count_q[e] + count_t'(bus_same[e])) < count_t'(REQ_SLOT_DEPTH);
@@ -170,20 +162,16 @@ module mr_ibuf_window_count
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stale_q <= '0;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         count_q[e] <= '0;
       end
     end else begin
-      stale_q <= (stale_q & ~refresh_pick) | deny_hit;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        if (fresh[e] || (entry_valid[e] && entry_routed[e] && !stale_q[e])) begin
+        if (fresh[e] || (entry_valid[e] && entry_routed[e])) begin
           count_q[e] <= count_d[e];
         end
       end
     end
   end
-
-  assign stale = stale_q;
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// mr_ibuf_window_send.sv : grant lists per row buffer and dispatch choice
+// mr_ibuf_window_send.sv : dispatch choice and fast start
 // ============================================================================
 
 module mr_ibuf_window_send
@@ -7,16 +7,19 @@ module mr_ibuf_window_send
 #(
     localparam int NUM_ENTRIES = NUM_VCS * WINDOW_K,
     localparam int NUM_BUFS    = NUM_CLASSES * TILE_DIM,
-    localparam int BUF_BITS    = 1 + TILE_BITS
+    localparam int BUF_BITS    = 1 + TILE_BITS,
+    localparam int NUM_PAIRS   = WINDOW_K * (WINDOW_K - 1) / 2
 ) (
     input logic clk,
     input logic rst_n,
 
     // entry state
-    input logic [NUM_ENTRIES-1:0] entry_class,
-    input logic [NUM_ENTRIES-1:0] room_fit,
-    input logic [NUM_ENTRIES-1:0] drop_cand,
-    input logic [NUM_ENTRIES-1:0] granted_live,
+    input logic [NUM_ENTRIES-1:0]                 entry_class,
+    input logic [NUM_ENTRIES-1:0][  BUF_BITS-1:0] entry_buf,
+    input logic [NUM_ENTRIES-1:0]                 room_fit,
+    input logic [NUM_ENTRIES-1:0]                 drop_cand,
+    input logic [NUM_ENTRIES-1:0]                 granted_live,
+    input logic [    NUM_VCS-1:0][ NUM_PAIRS-1:0] older,
 
     // grants, per tile column
     input logic    gnt_valid[TILE_DIM],
@@ -35,14 +38,20 @@ module mr_ibuf_window_send
     output logic [TAG_BITS-1:0] sel_entry,
 
     // fast start
-    output logic                fast_valid,
-    output logic [TAG_BITS-1:0] fast_entry
+    output logic                 fast_valid,
+    output logic [ TAG_BITS-1:0] fast_entry,
+    output logic [TILE_BITS-1:0] fast_col
 );
 
-  logic [TAG_BITS-1:0] next_q    [NUM_ENTRIES];
-  logic [TAG_BITS-1:0] head_q    [   NUM_BUFS];
-  logic [TAG_BITS-1:0] tail_q    [   NUM_BUFS];
-  logic [NUM_BUFS-1:0] nonempty_q;
+  // place a of a VC entered before place b
+  function automatic logic place_before(input logic [NUM_PAIRS-1:0] pairs, input int a,
+                                        input int b);
+    int low;
+    int high;
+    low  = (a < b) ? a : b;
+    high = (a < b) ? b : a;
+    return pairs[low*(2*WINDOW_K-low-1)/2+(high-low-1)] ^ (a > b);
+  endfunction
 
   // --------------------------------------------------------------------------
   // Fast start
@@ -50,11 +59,8 @@ module mr_ibuf_window_send
   // With the read engine idle and nothing granted, a grant starts its packet
   // in the cycle it arrives, which keeps grant to first flit at three cycles.
   logic [TILE_DIM-1:0] fast_ok;
-  logic                fast_base;
-  logic [TILE_BITS-1:0] fast_col;
 
   always_comb begin
-    fast_base  = engine_idle && queue_empty && (granted_live == '0);
     fast_entry = '0;
     fast_col   = '0;
     for (int c = TILE_DIM - 1; c >= 0; c--) begin
@@ -65,38 +71,91 @@ module mr_ibuf_window_send
         fast_col   = TILE_BITS'(c);
       end
     end
-    fast_valid = fast_base && (fast_ok != '0);
+    fast_valid = engine_idle && queue_empty && (granted_live == '0) && (fast_ok != '0);
+  end
+
+  // --------------------------------------------------------------------------
+  // Candidates per row buffer
+  // --------------------------------------------------------------------------
+  // Within an input VC the granted packets of one row buffer leave in the
+  // order they entered. Across VCs each row buffer serves the VCs in turn,
+  // and the VC whose turn it is holds the buffer until its packet fits.
+  logic [NUM_ENTRIES-1:0]               first;
+  logic [NUM_ENTRIES-1:0][  NUM_BUFS-1:0] buf_hot;
+  logic [   NUM_BUFS-1:0][   NUM_VCS-1:0] buf_vcs;
+  logic [    NUM_VCS-1:0][  NUM_BUFS-1:0] vc_turn;
+  logic [    VC_BITS-1:0]                 turn_q   [NUM_BUFS];
+  logic [NUM_ENTRIES-1:0]                 ready;
+
+  always_comb begin
+    first = granted_live;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int low = 0; low < WINDOW_K; low++) begin
+        for (int high = low + 1; high < WINDOW_K; high++) begin
+          logic both;
+          both = granted_live[v*WINDOW_K+low] && granted_live[v*WINDOW_K+high]
+                 && (entry_buf[v*WINDOW_K+low] == entry_buf[v*WINDOW_K+high]);
+          if (both && place_before(older[v], low, high)) begin
+            first[v*WINDOW_K+high] = 1'b0;
+          end
+          if (both && !place_before(older[v], low, high)) begin
+            first[v*WINDOW_K+low] = 1'b0;
+          end
+        end
+      end
+    end
+
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      logic [TILE_DIM-1:0] col_hot;
+      col_hot    = TILE_DIM'(1) << entry_buf[e][TILE_BITS-1:0];
+      buf_hot[e] = entry_buf[e][BUF_BITS-1] ? {col_hot, TILE_DIM'(0)} : {TILE_DIM'(0), col_hot};
+    end
+
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      logic [NUM_VCS-1:0] after;
+      logic [NUM_VCS-1:0] turn;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        buf_vcs[b][v] = 1'b0;
+        for (int p = 0; p < WINDOW_K; p++) begin
+          buf_vcs[b][v] = buf_vcs[b][v] || (first[v*WINDOW_K+p] && buf_hot[v*WINDOW_K+p][b]);
+        end
+        after[v] = buf_vcs[b][v] && (VC_BITS'(v) >= turn_q[b]);
+      end
+      after = (after != '0) ? after : buf_vcs[b];
+      turn  = after & ~(after - 1'b1);
+      for (int v = 0; v < NUM_VCS; v++) begin
+        vc_turn[v][b] = turn[v];
+      end
+    end
+
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      ready[e] = first[e] && ((vc_turn[e/WINDOW_K] & buf_hot[e]) != '0) && room_fit[e]
+                 && !(busy_valid && (busy_buf == entry_buf[e]));
+    end
   end
 
   // --------------------------------------------------------------------------
   // Dispatch choice
   // --------------------------------------------------------------------------
-  // Drops go first, lowest tag first. Otherwise the list heads whose packet
-  // fits are served round-robin over the row buffers.
-  logic [ NUM_BUFS-1:0] ready;
-  logic [ NUM_BUFS-1:0] ready_after;
-  logic [ NUM_BUFS-1:0] ready_from;
-  logic [ BUF_BITS-1:0] pick_buf;
-  logic [ BUF_BITS-1:0] rr_q;
-  logic [ TAG_BITS-1:0] drop_entry;
-  logic [ NUM_BUFS-1:0] pop;
+  // Drops go first, lowest tag first. Ready packets, at most one per row
+  // buffer, are taken round-robin from the entry after the last one sent.
+  logic [NUM_ENTRIES-1:0] ready_after;
+  logic [NUM_ENTRIES-1:0] ready_from;
+  logic [   TAG_BITS-1:0] ready_entry;
+  logic [   TAG_BITS-1:0] drop_entry;
+  logic [   TAG_BITS-1:0] last_q;
 
   always_comb begin
-    for (int b = 0; b < NUM_BUFS; b++) begin
-      ready[b] = nonempty_q[b] && room_fit[head_q[b]]
-                 && !(busy_valid && (busy_buf == BUF_BITS'(b)));
-      ready_after[b] = ready[b] && (BUF_BITS'(b) >= rr_q);
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      ready_after[e] = ready[e] && (TAG_BITS'(e) > last_q);
     end
-    ready_from = (ready_after != '0) ? ready_after : ready;
-    pick_buf   = '0;
-    for (int b = NUM_BUFS - 1; b >= 0; b--) begin
-      if (ready_from[b]) begin
-        pick_buf = BUF_BITS'(b);
-      end
-    end
-
-    drop_entry = '0;
+    ready_from  = (ready_after != '0) ? ready_after : ready;
+    ready_entry = '0;
+    drop_entry  = '0;
     for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
+      if (ready_from[e]) begin
+        ready_entry = TAG_BITS'(e);
+      end
       if (drop_cand[e]) begin
         drop_entry = TAG_BITS'(e);
       end
@@ -104,87 +163,20 @@ module mr_ibuf_window_send
 
     sel_drop  = drop_cand != '0;
     sel_push  = (sel_drop || (ready != '0)) && queue_space;
-    sel_entry = sel_drop ? drop_entry : head_q[pick_buf];
-    pop       = (sel_push && !sel_drop) ? (NUM_BUFS'(1) << pick_buf) : '0;
+    sel_entry = sel_drop ? drop_entry : ready_entry;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rr_q <= '0;
-    end else if (pop != '0) begin
-      rr_q <= pick_buf + 1'b1;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Grant lists
-  // --------------------------------------------------------------------------
-  // A column appends at most one message per cycle, to the list of its class.
-  // The tag taken by a fast start stays out of the lists.
-  logic [    NUM_BUFS-1:0] append;
-  logic [    NUM_BUFS-1:0] append_two;
-  logic [    TAG_BITS-1:0] append_first [NUM_BUFS];
-  logic [    TAG_BITS-1:0] append_last  [NUM_BUFS];
-  logic [    NUM_BUFS-1:0] single;
-  logic [    NUM_BUFS-1:0] empty_after;
-
-  always_comb begin
-    for (int b = 0; b < NUM_BUFS; b++) begin
-      append[b]       = 1'b0;
-      append_two[b]   = 1'b0;
-      append_first[b] = '0;
-      append_last[b]  = '0;
-    end
-    for (int c = 0; c < TILE_DIM; c++) begin
-      logic                take_first;
-      logic [BUF_BITS-1:0] b;
-      b          = {entry_class[gnt[c].tag0], TILE_BITS'(c)};
-      take_first = !(fast_valid && (fast_col == TILE_BITS'(c)));
-      if (gnt_valid[c] && !gnt[c].drop && !gnt[c].deny && (take_first || gnt[c].two)) begin
-        append[b]       = 1'b1;
-        append_two[b]   = take_first && gnt[c].two;
-        append_first[b] = take_first ? gnt[c].tag0 : gnt[c].tag1;
-        append_last[b]  = gnt[c].two ? gnt[c].tag1 : gnt[c].tag0;
-      end
-    end
-    for (int b = 0; b < NUM_BUFS; b++) begin
-      single[b]      = head_q[b] == tail_q[b];
-      empty_after[b] = !nonempty_q[b] || (pop[b] && single[b]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      nonempty_q <= '0;
+      last_q <= '0;
       for (int b = 0; b < NUM_BUFS; b++) begin
-        head_q[b] <= '0;
-        tail_q[b] <= '0;
+        turn_q[b] <= '0;
       end
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        next_q[e] <= '0;
-      end
-    end else begin
+    end else if (sel_push && !sel_drop) begin
+      last_q <= ready_entry;
       for (int b = 0; b < NUM_BUFS; b++) begin
-        if (append[b]) begin
-          nonempty_q[b] <= 1'b1;
-          tail_q[b]     <= append_last[b];
-          if (empty_after[b]) begin
-            head_q[b] <= append_first[b];
-          end else begin
-            next_q[tail_q[b]] <= append_first[b];
-            if (pop[b]) begin
-              head_q[b] <= next_q[head_q[b]];
-            end
-          end
-          if (append_two[b]) begin
-            next_q[append_first[b]] <= append_last[b];
-          end
-        end else if (pop[b]) begin
-          if (single[b]) begin
-            nonempty_q[b] <= 1'b0;
-          end else begin
-            head_q[b] <= next_q[head_q[b]];
-          end
+        if (entry_buf[ready_entry] == BUF_BITS'(b)) begin
+          turn_q[b] <= VC_BITS'(ready_entry / WINDOW_K) + 1'b1;
         end
       end
     end

@@ -84,7 +84,6 @@ module mr_ibuf_chk
     input logic      [     NUM_VCS-1:0][NUM_PAIRS-1:0] entry_older,
     input mr_route_t                    entry_route    [NUM_ENTRIES],
     input logic      [    AGE_BITS-1:0] entry_age      [NUM_ENTRIES],
-    input logic      [TIMEOUT_BITS-1:0] entry_wait     [NUM_ENTRIES],
     input logic      [   ROOM_BITS-1:0] room           [   NUM_BUFS],
 
     // read engine
@@ -463,6 +462,8 @@ module mr_ibuf_chk
   logic [NUM_ENTRIES-1:0] ahead_d           [NUM_ENTRIES];
   logic                   age_after_request;
   logic                   age_held;
+  int unsigned            since_request     [NUM_ENTRIES];
+  int unsigned            since_request_q   [NUM_ENTRIES];
 
   always_comb begin
     logic [NUM_ENTRIES-1:0] pending;
@@ -489,7 +490,7 @@ module mr_ibuf_chk
         end
       end
 
-      if (pending[e] && (32'(entry_age[e]) > 32'(entry_wait[e]))) begin
+      if (pending[e] && (32'(entry_age[e]) > since_request[e])) begin
         age_after_request = 1'b0;
       end
       if (pending[e] && (ahead_q[e] != '0) && (entry_age[e] != '0)) begin
@@ -498,14 +499,24 @@ module mr_ibuf_chk
     end
   end
 
+  // cycles since the request was on the bus, zero in that cycle
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      since_request[e] = (req_valid && !req_cancel && (req_tag == TAG_BITS'(e))) ? 0
+          : since_request_q[e];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        ahead_q[e] <= '0;
+        ahead_q[e]         <= '0;
+        since_request_q[e] <= 0;
       end
     end else begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        ahead_q[e] <= ahead_d[e];
+        ahead_q[e]         <= ahead_d[e];
+        since_request_q[e] <= since_request[e] + 1;
       end
     end
   end
@@ -652,7 +663,6 @@ bind mr_ibuf mr_ibuf_chk u_chk (
     .entry_older     (u_window.older_q),
     .entry_route     (u_window.route_q),
     .entry_age       (u_window.age_q),
-    .entry_wait      (u_window.wait_q),
     .room            (u_window.u_room.room_q),
     .engine_remain   (u_dispatch.remain_q),
     .engine_link     (u_dispatch.link_seen),

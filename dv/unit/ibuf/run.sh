@@ -20,7 +20,7 @@ verilator --binary --timing --assert -j 2 ${VERILATOR_FLAGS:-} \
   +define+MR_TILE_DIM="$dim" \
   --top-module tb_ibuf -Mdir "$build" -o sim \
   -f rtl/mr_if.f rtl/mr_age_arb.sv rtl/mr_ibuf*.sv rtl/chk/mr_ibuf_chk.sv rtl/chk/mr_ibuf_deny_chk.sv \
-  rtl/chk/mr_ibuf_order_chk.sv \
+  rtl/chk/mr_ibuf_order_chk.sv rtl/chk/mr_ibuf_window_chk.sv \
   dv/unit/ibuf/tb_ibuf.sv \
   >"$build/build.log" 2>&1 || { tail -n 40 "$build/build.log"; echo "FAIL  build"; exit 1; }
 

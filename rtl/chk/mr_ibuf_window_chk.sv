@@ -1,0 +1,206 @@
+// ============================================================================
+// mr_ibuf_window_chk.sv : target counts, ranks and grant lists
+// ============================================================================
+
+module mr_ibuf_window_chk
+  import mr_pkg::*;
+#(
+    localparam int NUM_ENTRIES = NUM_VCS * WINDOW_K
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // entry state
+    input logic      [   NUM_ENTRIES-1:0] entry_valid,
+    input logic      [   NUM_ENTRIES-1:0] entry_routed,
+    input logic      [   NUM_ENTRIES-1:0] entry_requested,
+    input logic      [   NUM_ENTRIES-1:0] entry_granted,
+    input logic      [   NUM_ENTRIES-1:0] entry_gnt_drop,
+    input logic      [   NUM_ENTRIES-1:0] entry_moving,
+    input mr_route_t                      entry_route    [NUM_ENTRIES],
+    input logic      [REQ_COUNT_BITS-1:0] entry_count    [NUM_ENTRIES],
+
+    // requests and grants
+    input logic                   req_valid,
+    input logic                   req_cancel,
+    input logic [   TAG_BITS-1:0] req_tag,
+    input logic [NUM_ENTRIES-1:0] req_win,
+    input logic                   gnt_valid [TILE_DIM],
+    input mr_gnt_t                gnt       [TILE_DIM],
+
+    // window entry and dispatch
+    input logic                enter_valid,
+    input logic [TAG_BITS-1:0] enter_entry,
+    input logic                sel_push,
+    input logic                sel_drop,
+    input logic [TAG_BITS-1:0] sel_entry
+);
+
+  logic [PORT_BITS-1:0] port[NUM_ENTRIES];
+  logic [  VC_BITS-1:0] vc  [NUM_ENTRIES];
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      port[e] = entry_route[e].out_port;
+      vc[e]   = entry_route[e].out_vc;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Request and grant order
+  // --------------------------------------------------------------------------
+  // Requests leave one per cycle and packets enter one per cycle, so the
+  // cycle of the choice or the entry orders them.
+  longint cycle;
+  longint req_at  [NUM_ENTRIES];
+  longint enter_at[NUM_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        req_at[e]   <= 0;
+        enter_at[e] <= 0;
+      end
+    end else begin
+      cycle <= cycle + 1;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (req_win[e]) begin
+          req_at[e] <= cycle;
+        end
+        if (enter_valid && (enter_entry == TAG_BITS'(e))) begin
+          enter_at[e] <= cycle;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Counts and ranks
+  // --------------------------------------------------------------------------
+  // An entry that has not requested counts the pending requests of its
+  // target other than the one on the bus. A pending entry holds the number
+  // of pending requests of its target that went out before it.
+  logic [NUM_ENTRIES-1:0] pending;
+  logic [NUM_ENTRIES-1:0] count_ok;
+  logic [NUM_ENTRIES-1:0] rank_ok;
+
+  always_comb begin
+    pending = entry_valid & entry_requested & ~entry_granted;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      int count;
+      int rank;
+      count = 0;
+      rank  = 0;
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        if ((j != e) && pending[j] && (port[j] == port[e]) && (vc[j] == vc[e])) begin
+          if (!(req_valid && !req_cancel && (req_tag == TAG_BITS'(j)))) begin
+            count++;
+          end
+          if (req_at[j] < req_at[e]) begin
+            rank++;
+          end
+        end
+      end
+      count_ok[e] = !(entry_valid[e] && entry_routed[e] && !entry_requested[e]
+                      && !entry_moving[e] && (entry_route[e].drop == DROP_NONE))
+                    || (32'(entry_count[e]) == count);
+      rank_ok[e] = !pending[e] || (32'(entry_count[e]) == rank);
+    end
+  end
+
+  a_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) count_ok == '1)
+  else $error("%m: target count wrong for entries %b", ~count_ok);
+
+  a_rank_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) rank_ok == '1)
+  else $error("%m: rank wrong for entries %b", ~rank_ok);
+
+  a_moving_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_win & entry_moving) == '0)
+  else $error("%m: request before the move to the alternate");
+
+  for (genvar c = 0; c < TILE_DIM; c++) begin : g_col
+    a_answer_column :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gnt_valid[c] |-> (port_col(port[gnt[c].tag0]) == TILE_BITS'(c))
+        && (!gnt[c].two || (port_col(port[gnt[c].tag1]) == TILE_BITS'(c))))
+    else $error("%m: column %0d answers a tag of another column", c);
+
+    a_two_consecutive :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gnt_valid[c] && gnt[c].two |->
+        (port[gnt[c].tag0] == port[gnt[c].tag1]) && (vc[gnt[c].tag0] == vc[gnt[c].tag1])
+        && (entry_count[gnt[c].tag1] == entry_count[gnt[c].tag0] + 1'b1))
+    else $error("%m: two-tag message of column %0d without consecutive ranks", c);
+  end
+
+  // --------------------------------------------------------------------------
+  // Dispatch order
+  // --------------------------------------------------------------------------
+  // A packet sent on the row bus is granted, and no granted packet of its
+  // input VC for the same row buffer entered before it.
+  logic [NUM_ENTRIES-1:0] live;
+  logic                   send_first;
+
+  always_comb begin
+    live       = entry_valid & entry_granted & ~entry_gnt_drop;
+    send_first = 1'b1;
+    for (int p = 0; p < WINDOW_K; p++) begin
+      logic [TAG_BITS-1:0] j;
+      j = {sel_entry[TAG_BITS-1-:VC_BITS], WIN_BITS'(p)};
+      if (live[j] && (j != sel_entry) && (enter_at[j] < enter_at[sel_entry])
+          && (vc[j][VC_BITS-1] == vc[sel_entry][VC_BITS-1])
+          && (port_col(port[j]) == port_col(port[sel_entry]))) begin
+        send_first = 1'b0;
+      end
+    end
+  end
+
+  a_send_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_push && !sel_drop |-> live[sel_entry])
+  else $error("%m: entry %0d sent without a live grant", sel_entry);
+
+  a_send_vc_order :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_push && !sel_drop |-> send_first)
+  else $error("%m: entry %0d sent ahead of an older granted packet of its VC and row buffer",
+              sel_entry);
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_two_vcs_granted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (live[WINDOW_K-1:0] != '0) && (live[2*WINDOW_K-1:WINDOW_K] != '0));
+
+  c_rank_three :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pending != '0 && entry_count[req_tag] == REQ_COUNT_BITS'(3) && req_valid && !req_cancel);
+
+endmodule
+
+bind mr_ibuf_window mr_ibuf_window_chk u_window_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .entry_valid    (valid_q),
+    .entry_routed   (routed_q),
+    .entry_requested(requested_q),
+    .entry_granted  (granted_q),
+    .entry_gnt_drop (gnt_drop_q),
+    .entry_moving    (moving_q),
+    .entry_route    (route_q),
+    .entry_count    (u_count.count_q),
+    .req_valid      (req_valid),
+    .req_cancel     (req.cancel),
+    .req_tag        (req.tag),
+    .req_win        (req_win),
+    .gnt_valid      (gnt_valid),
+    .gnt            (gnt),
+    .enter_valid    (enter_valid),
+    .enter_entry    (enter_entry),
+    .sel_push       (sel_push),
+    .sel_drop       (sel_drop),
+    .sel_entry      (sel_entry)
+);
