@@ -124,27 +124,27 @@ module mr_ibuf
   // Descriptors and window fill
   // --------------------------------------------------------------------------
   mr_ibuf_route u_route (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .open_valid  (open_valid),
-      .open_slot   (open_slot),
-      .open_vc     (open_vc),
-      .open_length (open_length),
-      .rtres       (rtres),
-      .entry_valid (entry_valid),
-      .enter_valid (enter_valid),
-      .enter_entry (enter_entry),
-      .enter_slot  (enter_slot),
-      .enter_length(enter_length),
-      .enter_routed(enter_routed),
-      .enter_route (enter_route),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .open_valid    (open_valid),
+      .open_slot     (open_slot),
+      .open_vc       (open_vc),
+      .open_length   (open_length),
+      .rtres         (rtres),
+      .entry_valid   (entry_valid),
+      .enter_valid   (enter_valid),
+      .enter_entry   (enter_entry),
+      .enter_slot    (enter_slot),
+      .enter_length  (enter_length),
+      .enter_routed  (enter_routed),
+      .enter_route   (enter_route),
       .alt_read_valid(alt_read_valid),
       .alt_read_slot (alt_read_slot),
       .alt_route     (alt_route),
-      .result_valid(result_valid),
-      .result_slot (result_slot),
-      .result_vc   (result_vc),
-      .result_route(result_route)
+      .result_valid  (result_valid),
+      .result_slot   (result_slot),
+      .result_vc     (result_vc),
+      .result_route  (result_route)
   );
 
   // --------------------------------------------------------------------------

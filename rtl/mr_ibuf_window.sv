@@ -111,7 +111,7 @@ module mr_ibuf_window
 
   // one-hot of a tag, through the VC and place halves
   function automatic logic [NUM_ENTRIES-1:0] onehot(input logic [TAG_BITS-1:0] tag);
-    logic [ NUM_VCS-1:0] vc_bits;
+    logic [NUM_VCS-1:0] vc_bits;
     logic [WINDOW_K-1:0] place_bits;
     logic [NUM_ENTRIES-1:0] result;
     vc_bits    = NUM_VCS'(1) << tag[TAG_BITS-1-:VC_BITS];
@@ -143,31 +143,31 @@ module mr_ibuf_window
   // --------------------------------------------------------------------------
   // Entry state
   // --------------------------------------------------------------------------
-  entry_vec_t                                   valid_q;
-  entry_vec_t                                   routed_q;
-  entry_vec_t                                   requested_q;
-  entry_vec_t                                   granted_q;
-  entry_vec_t                                   gnt_pool_q;
-  entry_vec_t                                   gnt_epoch_q;
-  entry_vec_t                                   gnt_drop_q;
-  entry_vec_t                                   room_fit_q;
-  entry_vec_t                                   cancel_q;
-  entry_vec_t                                   expire_q;
-  logic       [   SLOT_BITS-1:0]                slot_q        [NUM_ENTRIES];
-  logic       [    LEN_BITS-1:0]                length_q      [NUM_ENTRIES];
-  mr_route_t                                    route_q       [NUM_ENTRIES];
-  logic       [    AGE_BITS-1:0]                age_q         [NUM_ENTRIES];
-  logic       [TIMEOUT_BITS-1:0]                wait_q        [NUM_ENTRIES];
-  logic       [     NUM_VCS-1:0][NUM_PAIRS-1:0] older_q;
+  entry_vec_t                                     valid_q;
+  entry_vec_t                                     routed_q;
+  entry_vec_t                                     requested_q;
+  entry_vec_t                                     granted_q;
+  entry_vec_t                                     gnt_pool_q;
+  entry_vec_t                                     gnt_epoch_q;
+  entry_vec_t                                     gnt_drop_q;
+  entry_vec_t                                     room_fit_q;
+  entry_vec_t                                     cancel_q;
+  entry_vec_t                                     expire_q;
+  logic       [   SLOT_BITS-1:0]                  slot_q      [NUM_ENTRIES];
+  logic       [    LEN_BITS-1:0]                  length_q    [NUM_ENTRIES];
+  mr_route_t                                      route_q     [NUM_ENTRIES];
+  logic       [    AGE_BITS-1:0]                  age_q       [NUM_ENTRIES];
+  logic       [TIMEOUT_BITS-1:0]                  wait_q      [NUM_ENTRIES];
+  logic       [     NUM_VCS-1:0][  NUM_PAIRS-1:0] older_q;
 
-  entry_vec_t                                   enter_hit;
-  entry_vec_t                                   route_hit;
-  entry_vec_t                                   grant_hit;
-  entry_vec_t                                   deny_hit;
-  entry_vec_t                                   leave;
+  entry_vec_t                                     enter_hit;
+  entry_vec_t                                     route_hit;
+  entry_vec_t                                     grant_hit;
+  entry_vec_t                                     deny_hit;
+  entry_vec_t                                     leave;
   logic       [ NUM_ENTRIES-1:0][TARGET_BITS-1:0] target;
   logic       [ NUM_ENTRIES-1:0][   AGE_BITS-1:0] age_vec;
-  entry_vec_t                                   entry_class;
+  entry_vec_t                                     entry_class;
   logic       [ NUM_ENTRIES-1:0][   BUF_BITS-1:0] entry_buf;
 
   assign entry_valid = valid_q;
@@ -196,7 +196,8 @@ module mr_ibuf_window
 
   always_comb begin
     for (int c = 0; c < TILE_DIM; c++) begin
-      named[c] = gnt_valid[c] ? (onehot(gnt[c].tag0) | (gnt[c].two ? onehot(gnt[c].tag1) : '0)) : '0;
+      named[c] = gnt_valid[c] ? (onehot(gnt[c].tag0) | (gnt[c].two ? onehot(gnt[c].tag1) : '0)) :
+          '0;
     end
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       logic [TILE_BITS-1:0] col;
@@ -349,7 +350,7 @@ module mr_ibuf_window
   // In the cycle a reservation lands in its counter the buffer is busy and
   // nothing else is chosen for it, so the registered fit flags never see a
   // counter that is about to drop.
-  logic       [ROOM_BITS-1:0] room_d     [NUM_BUFS];
+  logic       [ROOM_BITS-1:0] room_d      [NUM_BUFS];
   logic                       take_valid;
   logic       [ BUF_BITS-1:0] take_buf;
   logic       [ LEN_BITS-1:0] take_length;
@@ -374,20 +375,19 @@ module mr_ibuf_window
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      room_fit_d[e] = room_d[entry_buf[e]] >
-          ROOM_BITS'(length_q[e]);
+      room_fit_d[e] = room_d[entry_buf[e]] > ROOM_BITS'(length_q[e]);
     end
   end
 
   // --------------------------------------------------------------------------
   // Dispatch choice and fast start
   // --------------------------------------------------------------------------
-  entry_vec_t          granted_live;
-  entry_vec_t          drop_cand;
-  logic                sel_drop;
-  logic [TAG_BITS-1:0] sel_entry;
-  logic [TAG_BITS-1:0] fast_entry;
-  logic [TILE_BITS-1:0] fast_col;
+  entry_vec_t                 granted_live;
+  entry_vec_t                 drop_cand;
+  logic                       sel_drop;
+  logic       [ TAG_BITS-1:0] sel_entry;
+  logic       [ TAG_BITS-1:0] fast_entry;
+  logic       [TILE_BITS-1:0] fast_col;
 
   always_comb begin
     granted_live = valid_q & granted_q & ~gnt_drop_q;
@@ -429,36 +429,36 @@ module mr_ibuf_window
   logic      [TAG_BITS-1:0] send_entry;
   mr_route_t                send_route;
 
-  assign send_entry  = fast_valid ? fast_entry : sel_entry;
+  assign send_entry = fast_valid ? fast_entry : sel_entry;
 
   always_comb begin
-    send_route                 = '0;
-    send_route.out_port        = route_q[send_entry].out_port;
-    send_route.out_vc          = route_q[send_entry].out_vc;
-    send_route.nonminimal      = route_q[send_entry].nonminimal;
-    send_route.inter_group     = route_q[send_entry].inter_group;
-    send_route.revised         = route_q[send_entry].revised;
-    send_route.bank            = route_q[send_entry].bank;
+    send_route             = '0;
+    send_route.out_port    = route_q[send_entry].out_port;
+    send_route.out_vc      = route_q[send_entry].out_vc;
+    send_route.nonminimal  = route_q[send_entry].nonminimal;
+    send_route.inter_group = route_q[send_entry].inter_group;
+    send_route.revised     = route_q[send_entry].revised;
+    send_route.bank        = route_q[send_entry].bank;
 
-    sel_route                  = send_route;
-    sel_route.drop             = route_q[sel_entry].drop;
-    sel_route.in_vc            = sel_entry[TAG_BITS-1-:VC_BITS];
-    fast_route                 = send_route;
-    fast_route.in_vc           = fast_entry[TAG_BITS-1-:VC_BITS];
+    sel_route              = send_route;
+    sel_route.drop         = route_q[sel_entry].drop;
+    sel_route.in_vc        = sel_entry[TAG_BITS-1-:VC_BITS];
+    fast_route             = send_route;
+    fast_route.in_vc       = fast_entry[TAG_BITS-1-:VC_BITS];
   end
 
-  assign sel_slot    = slot_q[sel_entry];
-  assign sel_length  = length_q[sel_entry];
-  assign sel_pool    = gnt_pool_q[send_entry];
-  assign sel_epoch   = gnt_epoch_q[send_entry];
-  assign sel_age     = age_q[send_entry];
-  assign sel_down    = granted_q[sel_entry] && gnt_drop_q[sel_entry];
+  assign sel_slot = slot_q[sel_entry];
+  assign sel_length = length_q[sel_entry];
+  assign sel_pool = gnt_pool_q[send_entry];
+  assign sel_epoch = gnt_epoch_q[send_entry];
+  assign sel_age = age_q[send_entry];
+  assign sel_down = granted_q[sel_entry] && gnt_drop_q[sel_entry];
 
-  assign fast_slot   = slot_q[fast_entry];
+  assign fast_slot = slot_q[fast_entry];
   assign fast_length = length_q[fast_entry];
-  assign fast_age    = age_q[send_entry];
-  assign fast_pool   = gnt[fast_col].pool;
-  assign fast_epoch  = gnt[fast_col].epoch;
+  assign fast_age = age_q[send_entry];
+  assign fast_pool = gnt[fast_col].pool;
+  assign fast_epoch = gnt[fast_col].epoch;
 
   // room reservation
   assign take_valid = fast_valid || (sel_push && !sel_drop);
@@ -535,8 +535,16 @@ module mr_ibuf_window
             routed_q[e] <= 1'b1;
             route_q[e]  <= stored(result_route, e);
           end else if (move_hit[e]) begin
-            route_q[e] <= stored(moved(route_q[e], alt_route.alt_port, alt_route.alt_vc,
-                                       alt_route.alt_inter_group, alt_route.alt_revised), e);
+            route_q[e] <= stored(
+                moved(
+                    route_q[e],
+                    alt_route.alt_port,
+                    alt_route.alt_vc,
+                    alt_route.alt_inter_group,
+                    alt_route.alt_revised
+                ),
+                e
+            );
           end
 
           if (req_win[e]) begin
@@ -617,12 +625,12 @@ module mr_ibuf_window
   // A denied packet waits in moving_q until its alternate has been read, one
   // packet per cycle, lowest tag first. The route and the target count are
   // written together in the cycle the RAM word arrives.
-  logic [TAG_BITS-1:0] read_entry;
-  logic                alt_valid_q;
-  logic [TAG_BITS-1:0] alt_entry_q;
-  logic                move_nonmin_q;
-  logic                move_revised_q;
-  entry_vec_t          read_wait;
+  logic       [TAG_BITS-1:0] read_entry;
+  logic                      alt_valid_q;
+  logic       [TAG_BITS-1:0] alt_entry_q;
+  logic                      move_nonmin_q;
+  logic                      move_revised_q;
+  entry_vec_t                read_wait;
 
   always_comb begin
     move_hit   = alt_valid_q ? (NUM_ENTRIES'(1) << alt_entry_q) : '0;

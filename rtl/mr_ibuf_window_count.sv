@@ -27,11 +27,11 @@ module mr_ibuf_window_count
     input logic [TARGET_BITS-1:0] move_target,
 
     // request bus and answers
-    input logic                   bus_valid,
-    input logic [TARGET_BITS-1:0] bus_target,
-    input logic                   gnt_valid[TILE_DIM],
-    input mr_gnt_t                gnt      [TILE_DIM],
-    input logic [NUM_ENTRIES-1:0] answered,
+    input logic                      bus_valid,
+    input logic    [TARGET_BITS-1:0] bus_target,
+    input logic                      gnt_valid [TILE_DIM],
+    input mr_gnt_t                   gnt       [TILE_DIM],
+    input logic    [NUM_ENTRIES-1:0] answered,
 
     output logic [NUM_ENTRIES-1:0] slot_ok,
     output logic [NUM_ENTRIES-1:0] held,
@@ -58,7 +58,7 @@ module mr_ibuf_window_count
     return sum[0];
   endfunction
 
-  count_t                   count_q     [NUM_ENTRIES];
+  count_t                   count_q      [NUM_ENTRIES];
   logic   [NUM_ENTRIES-1:0] pending;
   logic   [NUM_ENTRIES-1:0] counted;
 
@@ -68,12 +68,12 @@ module mr_ibuf_window_count
   // The set counted is the one that count_q holds in the next cycle: pending
   // requests not answered now. The winner of this cycle is not pending yet,
   // and the request on the bus is.
-  logic [NUM_ENTRIES-1:0] enter_same;
-  logic [NUM_ENTRIES-1:0] result_same;
-  logic [NUM_ENTRIES-1:0] move_same;
-  count_t                 enter_count;
-  count_t                 result_count;
-  count_t                 move_count;
+  logic   [NUM_ENTRIES-1:0] enter_same;
+  logic   [NUM_ENTRIES-1:0] result_same;
+  logic   [NUM_ENTRIES-1:0] move_same;
+  count_t                   enter_count;
+  count_t                   result_count;
+  count_t                   move_count;
 
   always_comb begin
     pending = entry_valid & entry_requested & ~entry_granted;
@@ -102,7 +102,9 @@ module mr_ibuf_window_count
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      row_vc[e] = {port_row(entry_target[e][TARGET_BITS-1-:PORT_BITS]), entry_target[e][VC_BITS-1:0]};
+      row_vc[e] = {
+        port_row(entry_target[e][TARGET_BITS-1-:PORT_BITS]), entry_target[e][VC_BITS-1:0]
+      };
     end
     for (int c = 0; c < TILE_DIM; c++) begin
       answer_row_vc[c] = row_vc[gnt[c].tag0];
@@ -114,7 +116,7 @@ module mr_ibuf_window_count
   // Updates
   // --------------------------------------------------------------------------
   logic   [NUM_ENTRIES-1:0] bus_same;
-  count_t                   count_d    [NUM_ENTRIES];
+  count_t                   count_d  [NUM_ENTRIES];
   logic   [NUM_ENTRIES-1:0] fresh;
 
   always_comb begin

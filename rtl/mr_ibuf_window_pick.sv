@@ -11,7 +11,7 @@ module mr_ibuf_window_pick
     input logic clk,
     input logic rst_n,
 
-    input logic [NUM_ENTRIES-1:0]               cand,
+    input logic [NUM_ENTRIES-1:0]                cand,
     input logic [    NUM_VCS-1:0][NUM_PAIRS-1:0] older,
     input logic [NUM_ENTRIES-1:0][ AGE_BITS-1:0] age,
     input logic                                  update,

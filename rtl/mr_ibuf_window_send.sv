@@ -14,12 +14,12 @@ module mr_ibuf_window_send
     input logic rst_n,
 
     // entry state
-    input logic [NUM_ENTRIES-1:0]                 entry_class,
-    input logic [NUM_ENTRIES-1:0][  BUF_BITS-1:0] entry_buf,
-    input logic [NUM_ENTRIES-1:0]                 room_fit,
-    input logic [NUM_ENTRIES-1:0]                 drop_cand,
-    input logic [NUM_ENTRIES-1:0]                 granted_live,
-    input logic [    NUM_VCS-1:0][ NUM_PAIRS-1:0] older,
+    input logic [NUM_ENTRIES-1:0]                entry_class,
+    input logic [NUM_ENTRIES-1:0][ BUF_BITS-1:0] entry_buf,
+    input logic [NUM_ENTRIES-1:0]                room_fit,
+    input logic [NUM_ENTRIES-1:0]                drop_cand,
+    input logic [NUM_ENTRIES-1:0]                granted_live,
+    input logic [    NUM_VCS-1:0][NUM_PAIRS-1:0] older,
 
     // grants, per tile column
     input logic    gnt_valid[TILE_DIM],
@@ -81,11 +81,11 @@ module mr_ibuf_window_send
   // order they entered. Across VCs each row buffer serves the VCs in turn,
   // and the VC whose turn it is holds the buffer until its packet fits.
   logic [NUM_ENTRIES-1:0]               first;
-  logic [NUM_ENTRIES-1:0][  NUM_BUFS-1:0] buf_hot;
-  logic [   NUM_BUFS-1:0][   NUM_VCS-1:0] buf_vcs;
-  logic [    NUM_VCS-1:0][  NUM_BUFS-1:0] vc_turn;
-  logic [    VC_BITS-1:0]                 turn_q   [NUM_BUFS];
-  logic [NUM_ENTRIES-1:0]                 ready;
+  logic [NUM_ENTRIES-1:0][NUM_BUFS-1:0] buf_hot;
+  logic [   NUM_BUFS-1:0][ NUM_VCS-1:0] buf_vcs;
+  logic [    NUM_VCS-1:0][NUM_BUFS-1:0] vc_turn;
+  logic [    VC_BITS-1:0]               turn_q  [NUM_BUFS];
+  logic [NUM_ENTRIES-1:0]               ready;
 
   always_comb begin
     first = granted_live;

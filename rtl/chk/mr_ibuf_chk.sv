@@ -76,15 +76,15 @@ module mr_ibuf_chk
     input logic [VC_BITS-1:0] rtres_vc,
 
     // window
-    input logic      [ NUM_ENTRIES-1:0] entry_valid,
-    input logic      [ NUM_ENTRIES-1:0] entry_routed,
-    input logic      [ NUM_ENTRIES-1:0] entry_requested,
-    input logic      [ NUM_ENTRIES-1:0] entry_granted,
-    input logic      [ NUM_ENTRIES-1:0] route_hit,
-    input logic      [     NUM_VCS-1:0][NUM_PAIRS-1:0] entry_older,
-    input mr_route_t                    entry_route    [NUM_ENTRIES],
-    input logic      [    AGE_BITS-1:0] entry_age      [NUM_ENTRIES],
-    input logic      [   ROOM_BITS-1:0] room           [   NUM_BUFS],
+    input logic      [NUM_ENTRIES-1:0]                entry_valid,
+    input logic      [NUM_ENTRIES-1:0]                entry_routed,
+    input logic      [NUM_ENTRIES-1:0]                entry_requested,
+    input logic      [NUM_ENTRIES-1:0]                entry_granted,
+    input logic      [NUM_ENTRIES-1:0]                route_hit,
+    input logic      [    NUM_VCS-1:0][NUM_PAIRS-1:0] entry_older,
+    input mr_route_t                                  entry_route    [NUM_ENTRIES],
+    input logic      [   AGE_BITS-1:0]                entry_age      [NUM_ENTRIES],
+    input logic      [  ROOM_BITS-1:0]                room           [   NUM_BUFS],
 
     // read engine
     input logic [FLITS_BITS-1:0] engine_remain,
@@ -382,7 +382,9 @@ module mr_ibuf_chk
         for (int q = 0; q < WINDOW_K; q++) begin
           if (entry_valid[v*WINDOW_K+p] && entry_valid[v*WINDOW_K+q]
               && entry_routed[v*WINDOW_K+p] && !entry_routed[v*WINDOW_K+q]
-              && (p != q) && place_before(entry_older[v], q, p)) begin
+              && (p != q) && place_before(
+                  entry_older[v], q, p
+              )) begin
             routed_in_order = 1'b0;
           end
         end
@@ -457,13 +459,13 @@ module mr_ibuf_chk
   // A requested entry is never older than its request. While any request of
   // the same target that went out before it is still pending, its age stays
   // at zero. The order is taken from the request and grant streams.
-  logic [NUM_ENTRIES-1:0] answered;
-  logic [NUM_ENTRIES-1:0] ahead_q           [NUM_ENTRIES];
-  logic [NUM_ENTRIES-1:0] ahead_d           [NUM_ENTRIES];
-  logic                   age_after_request;
-  logic                   age_held;
-  int unsigned            since_request     [NUM_ENTRIES];
-  int unsigned            since_request_q   [NUM_ENTRIES];
+  logic        [NUM_ENTRIES-1:0] answered;
+  logic        [NUM_ENTRIES-1:0] ahead_q           [NUM_ENTRIES];
+  logic        [NUM_ENTRIES-1:0] ahead_d           [NUM_ENTRIES];
+  logic                          age_after_request;
+  logic                          age_held;
+  int unsigned                   since_request     [NUM_ENTRIES];
+  int unsigned                   since_request_q   [NUM_ENTRIES];
 
   always_comb begin
     logic [NUM_ENTRIES-1:0] pending;

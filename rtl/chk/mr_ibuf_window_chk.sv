@@ -21,12 +21,12 @@ module mr_ibuf_window_chk
     input logic      [REQ_COUNT_BITS-1:0] entry_count    [NUM_ENTRIES],
 
     // requests and grants
-    input logic                   req_valid,
-    input logic                   req_cancel,
-    input logic [   TAG_BITS-1:0] req_tag,
-    input logic [NUM_ENTRIES-1:0] req_win,
-    input logic                   gnt_valid [TILE_DIM],
-    input mr_gnt_t                gnt       [TILE_DIM],
+    input logic                      req_valid,
+    input logic                      req_cancel,
+    input logic    [   TAG_BITS-1:0] req_tag,
+    input logic    [NUM_ENTRIES-1:0] req_win,
+    input logic                      gnt_valid [TILE_DIM],
+    input mr_gnt_t                   gnt       [TILE_DIM],
 
     // window entry and dispatch
     input logic                enter_valid,
@@ -123,9 +123,11 @@ module mr_ibuf_window_chk
 
   for (genvar c = 0; c < TILE_DIM; c++) begin : g_col
     a_answer_column :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        gnt_valid[c] |-> (port_col(port[gnt[c].tag0]) == TILE_BITS'(c))
-        && (!gnt[c].two || (port_col(port[gnt[c].tag1]) == TILE_BITS'(c))))
+    assert property (@(posedge clk) disable iff (!rst_n) gnt_valid[c] |-> (port_col(
+        port[gnt[c].tag0]
+    ) == TILE_BITS'(c)) && (!gnt[c].two || (port_col(
+        port[gnt[c].tag1]
+    ) == TILE_BITS'(c))))
     else $error("%m: column %0d answers a tag of another column", c);
 
     a_two_consecutive :
@@ -152,21 +154,26 @@ module mr_ibuf_window_chk
       j = {sel_entry[TAG_BITS-1-:VC_BITS], WIN_BITS'(p)};
       if (live[j] && (j != sel_entry) && (enter_at[j] < enter_at[sel_entry])
           && (vc[j][VC_BITS-1] == vc[sel_entry][VC_BITS-1])
-          && (port_col(port[j]) == port_col(port[sel_entry]))) begin
+          && (port_col(
+              port[j]
+          ) == port_col(
+              port[sel_entry]
+          ))) begin
         send_first = 1'b0;
       end
     end
   end
 
   a_send_granted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sel_push && !sel_drop |-> live[sel_entry])
+  assert property (@(posedge clk) disable iff (!rst_n) sel_push && !sel_drop |-> live[sel_entry])
   else $error("%m: entry %0d sent without a live grant", sel_entry);
 
   a_send_vc_order :
   assert property (@(posedge clk) disable iff (!rst_n) sel_push && !sel_drop |-> send_first)
-  else $error("%m: entry %0d sent ahead of an older granted packet of its VC and row buffer",
-              sel_entry);
+  else
+    $error(
+        "%m: entry %0d sent ahead of an older granted packet of its VC and row buffer", sel_entry
+    );
 
   // --------------------------------------------------------------------------
   // Cover points
@@ -189,7 +196,7 @@ bind mr_ibuf_window mr_ibuf_window_chk u_window_chk (
     .entry_requested(requested_q),
     .entry_granted  (granted_q),
     .entry_gnt_drop (gnt_drop_q),
-    .entry_moving    (moving_q),
+    .entry_moving   (moving_q),
     .entry_route    (route_q),
     .entry_count    (u_count.count_q),
     .req_valid      (req_valid),
