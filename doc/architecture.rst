@@ -295,7 +295,9 @@ turn_q          3      Per row buffer, the input VC served next (3.4)
 
 A target is an (output, output VC) pair. Requests of one input for one
 target are pending from the cycle they are on the request bus until a grant
-or denial names them on gnt. An entry's count_q has one of two meanings.
+or denial names them on gnt. A cancel on the bus is no request and changes
+no count. requested_q is set in the cycle the request is on the bus. An
+entry's count_q has one of two meanings.
 
 - For an entry that has not requested, it is the number of pending requests
   of its target, not counting a request that is on the bus in this cycle.
@@ -309,8 +311,10 @@ or denial names them on gnt. An entry's count_q has one of two meanings.
 A route is compared with the stored routes of all 64 entries only when it
 becomes the entry's target. The compare counts the pending requests of that
 target that are not answered in the cycle of the compare and sets count_q.
-The compare is made in the cycles listed below, and the entry may request
-from the next cycle.
+The compare takes the state of its own cycle, so it counts a request that is
+on the bus in that cycle and leaves out the requests that gnt names in it.
+Its result replaces the update below for that cycle. It is made in the
+cycles listed below, and the entry may request from the next cycle.
 
 ========================  ===========================================
 Event                     Compare
@@ -327,10 +331,12 @@ entry has not requested. It falls when gnt of the entry's output column
 names requests of its target. An entry that has not requested counts every
 named request. A requested entry counts only named requests of a lower rank,
 so the ranks of the pending requests of a target stay 0 to n - 1 in request
-order. The request on the bus and gnt are taken in the cycle they appear and
-act on count_q from the next cycle, which keeps the timing of the single
-flow above. Each column grant concerns one slot, so the two tags of one
-message have the same target and consecutive ranks.
+order. The request on the bus and gnt are taken in the cycle they appear and act on
+count_q from the next cycle. A grant on gnt in cycle g therefore lets a
+request of its target be chosen in g + 1 and be on the bus in g + 2, which
+is the timing of the single flow above. Each column grant concerns one slot,
+so the two tags of one message have the same target, and tag0 is the
+earlier request, with a rank one below that of tag1.
 
 3.1.3 Request choice
 ~~~~~~~~~~~~~~~~~~~~
@@ -340,7 +346,10 @@ for its alternate is a candidate when the rules below allow it.
 
 - No older entry of its input VC that has not requested has the same
   target. The eight routes of a VC are compared with each other every cycle
-  (28 pairs per VC, 224 per input), and older_q gives the order. An older
+  (28 pairs per VC, 224 per input), and older_q gives the order. Route
+  results return in head order and the fill passes over a packet whose
+  result is still due, so an older entry of a VC is always routed before a
+  younger one and every candidate is compared with all older ones. An older
   entry of the VC that waits for its alternate (moving_q) holds back every
   younger entry of the VC, because its new target is not known yet.
 - count_q, with the request on the bus, is below REQ_SLOT_DEPTH.
@@ -359,6 +368,17 @@ pairwise route compares of 2,016 entry pairs every cycle, which could not be
 synthesized. Order within a VC is what the first rule needs, and the age
 arbiter across VCs still prefers the packet that has waited longest, so no
 VC starves.
+
+3.1.4 Reset
+~~~~~~~~~~~
+
+Reset returns every register of the window to a fixed value, with every
+entry empty, no request on the bus, no move in flight and the row buffer
+room counters at ROW_BUF_FLITS. The tiles, the read engine
+and the route pipeline of the input are reset with it, so no grant, cancel
+or result of the traffic before the reset reaches the window afterwards. A
+packet may enter in the first cycle after reset, and its compare then finds
+no pending request.
 
 3.2 Allocation
 --------------
@@ -445,7 +465,12 @@ under the two rules below.
 Drop packets go first, lowest tag first, through the same read path without
 using the row bus. Among the packets that the rules allow, at most one per
 row buffer, the entry after the last one sent goes first. A row buffer whose
-reservation lands in this cycle offers nothing (section 3.1.1).
+reservation lands in this cycle offers nothing (section 3.1.1). A packet that
+ends short refunds its unused room (section 2.3).
+
+A drop holds the read path for one cycle per stored flit, as a sent packet
+does. Drops go first, so a granted packet waits behind a backlog of drops
+for as long as it lasts.
 
 Before this structure the input took the oldest granted packet by window
 entry order, among those that were the oldest granted packet of the input
@@ -462,9 +487,12 @@ A chosen packet waits in a two-entry queue only while the read engine is
 busy. Room returned in cycle t lets a packet that waited for it start in
 cycle t + 1, and its head is on the row bus in cycle t + 3.
 
-A grant that arrives while the read engine is idle, the queue is empty and
-no other packet of the input is granted bypasses the dispatch choice (fast
-start). In its arrival cycle the grant only writes registers. The window
+A grant that arrives while the read engine is idle, the queue is empty, no
+other packet of the input is granted, its packet fits in the row buffer room
+and no reservation for that buffer lands in the cycle bypasses the dispatch
+choice (fast start). At most one packet starts so per cycle, tag0 of the
+lowest tile column that qualifies, and every other tag of that cycle is
+taken as a grant and waits for the dispatch choice. In its arrival cycle the grant only writes registers. The window
 takes the packet out and reserves its row buffer room, and the packet is
 written to the queue. The read engine starts it in the next cycle, so a
 grant seen in cycle g puts the head on the row bus in cycle g + 3. The grant

@@ -358,3 +358,96 @@ The cases below were worked through and held.
      - An output holds at most GNT_CAP (1,023) one-flit packets plus the one
        in its output register, and an input at most 512 packets per bank,
        so 11 and 10 bits need no saturation. The plan gives no width.
+
+4 Review of the request window
+==============================
+
+The request window of section 3.1 of the miri-rtr Microarchitecture, with
+the dispatch, denial and age rules of sections 3.4, 3.5 and 5, was reviewed
+against the requirements before its RTL was finished. The review read an
+earlier draft in which the granted packets of a row buffer were kept in
+grant lists. The findings are listed in the following table. None needed a
+change of the RTL, because its structure already did what the fix asks, and
+the text of the specification now states each rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A cancel on the bus raises the count of a waiting entry of its target,
+       and its denial lowers it by one only, so four timeouts leave the entry
+       at four with nothing pending and it never requests.
+     - critical
+     - A cancel is no request and changes no count. The bus term of the
+       count and of the slot rule is taken from requests only.
+     - unit-ibuf denial phases, with a_count_exact of mr_ibuf_window_chk
+       comparing every count with the pending requests
+   * - W2
+     - A fast start without a room test sends a packet into a full row
+       buffer.
+     - critical
+     - A fast start needs the packet to fit and no reservation landing for
+       its row buffer in that cycle.
+     - unit-ibuf row buffer model and a_row_buffer_room of mr_ibuf_chk
+   * - W3
+     - Several grants in one idle cycle would all start fast and overflow the
+       two-entry queue.
+     - critical
+     - At most one fast start per cycle, tag0 of the lowest column that
+       qualifies. The other tags are taken as grants.
+     - unit-ibuf fast start phases (two-tag grants and fast starts counted)
+   * - W4
+     - If tag1 of a two-tag grant were the earlier request, ordered packets
+       could leave out of order.
+     - minor
+     - tag0 is the earlier request, one rank below tag1.
+     - a_two_consecutive of mr_ibuf_window_chk in unit-ibuf and top2
+   * - W5
+     - The unsent room of a truncated packet is never returned, so a 9-flit
+       packet of that row buffer never fits again.
+     - critical
+     - The refund of section 2.3 returns it, as before. Section 3.4 now
+       points to it.
+     - unit-ibuf refund cases and a_room_range of mr_ibuf_chk
+   * - W6
+     - The state of the window in the first cycle after reset is not
+       specified.
+     - minor
+     - Section 3.1.4 states the reset.
+     - unit-ibuf reset phase in mid-traffic and first flit after reset,
+       top2-core-reset
+   * - W7
+     - A compare in the cycle a request is on the bus could miss it or count
+       it twice.
+     - minor
+     - The compare counts the request on the bus and replaces the update of
+       its cycle.
+     - a_count_exact and a_rank_exact of mr_ibuf_window_chk
+   * - W8
+     - A younger entry routed before an older one of the same VC would pass
+       it.
+     - minor
+     - Results return in head order and the fill passes over a packet whose
+       result is due, so an older entry is always routed first.
+     - a_routed_in_order of mr_ibuf_chk
+   * - W9
+     - The cycle in which a grant frees room for the next request is given
+       two ways.
+     - minor
+     - A grant on gnt in g lets a request be chosen in g + 1 and be on the
+       bus in g + 2.
+     - unit-ibuf flow phase, 1-flit packets at 0.5 of the link rate
+   * - W10
+     - A stream of drops can hold back a granted packet for as long as it
+       lasts.
+     - minor
+     - None. Drops go first as before, because they hold no downstream
+       credits and a drop stream at link rate needs the link to deliver
+       only undeliverable packets. Section 3.4 states the wait.
+     - Not covered by a test
