@@ -257,6 +257,8 @@ fixed list of operators. The seed of the first draw, M01 to M30, was not
 recorded. M31 to M44 were drawn with seed 2 by the command below, in which
 the pattern after a count keeps only the denial lines of the tile and the
 window. mr_cong has no control line, so mr_col_load took its control row.
+M43 left the table when the request window was rebuilt per input VC and its
+line was removed, and M01, M02, M03 and M44 moved with their lines.
 
 ```
 scripts/mutants_draw.sh 2 mr_cong:2 mr_col_load:3 mr_ibuf_free:3 mr_tx_metric:2 \
