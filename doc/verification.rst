@@ -382,9 +382,9 @@ mr_ibuf row bus rate, two VCs backlogged,       0.95 flit per   1.00            
 1 to 9 flits                                    cycle
 mr_ibuf row bus rate, one VC backlogged,        0.95 flit per   1.00            unit-ibuf
 1 to 9 flits                                    cycle
-mr_ibuf one flow under the lane timing,         0.5 flit per    0.502 and       unit-ibuf
-1-flit packets, one class and both classes      cycle           0.915
-mr_ibuf one flow under the lane timing,         0.9 flit per    0.987           unit-ibuf
+mr_ibuf one flow under the lane timing,         0.5 flit per    0.503 and       unit-ibuf
+1-flit packets, one class and both classes      cycle           0.904
+mr_ibuf one flow under the lane timing,         0.9 flit per    0.989           unit-ibuf
 2 to 9 flits, lower of one class and both       cycle
 classes
 mr_tile request to lane                         2 cycles        2 cycles        unit-tile
@@ -599,6 +599,8 @@ row.
 
 M04, which was also waived, left the table when the four-request window
 removed its line.
+M43 left the table when the request window was rebuilt per input VC and its
+line was removed, and M01, M02, M03 and M44 moved with their lines.
 
 6.3 Outcomes
 ------------

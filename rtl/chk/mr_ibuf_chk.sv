@@ -8,7 +8,8 @@ module mr_ibuf_chk
     localparam int NUM_ENTRIES = NUM_VCS * WINDOW_K,
     localparam int NUM_BUFS    = NUM_CLASSES * TILE_DIM,
     localparam int NUM_RAMS    = 6,
-    localparam int FILL_BITS   = SLOT_BITS + 1
+    localparam int FILL_BITS   = SLOT_BITS + 1,
+    localparam int NUM_PAIRS   = WINDOW_K * (WINDOW_K - 1) / 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -75,16 +76,15 @@ module mr_ibuf_chk
     input logic [VC_BITS-1:0] rtres_vc,
 
     // window
-    input logic      [ NUM_ENTRIES-1:0] entry_valid,
-    input logic      [ NUM_ENTRIES-1:0] entry_routed,
-    input logic      [ NUM_ENTRIES-1:0] entry_requested,
-    input logic      [ NUM_ENTRIES-1:0] entry_granted,
-    input logic      [ NUM_ENTRIES-1:0] route_hit,
-    input logic      [ NUM_ENTRIES-1:0] entry_older    [NUM_ENTRIES],
-    input mr_route_t                    entry_route    [NUM_ENTRIES],
-    input logic      [    AGE_BITS-1:0] entry_age      [NUM_ENTRIES],
-    input logic      [TIMEOUT_BITS-1:0] entry_wait     [NUM_ENTRIES],
-    input logic      [   ROOM_BITS-1:0] room           [   NUM_BUFS],
+    input logic      [NUM_ENTRIES-1:0]                entry_valid,
+    input logic      [NUM_ENTRIES-1:0]                entry_routed,
+    input logic      [NUM_ENTRIES-1:0]                entry_requested,
+    input logic      [NUM_ENTRIES-1:0]                entry_granted,
+    input logic      [NUM_ENTRIES-1:0]                route_hit,
+    input logic      [    NUM_VCS-1:0][NUM_PAIRS-1:0] entry_older,
+    input mr_route_t                                  entry_route    [NUM_ENTRIES],
+    input logic      [   AGE_BITS-1:0]                entry_age      [NUM_ENTRIES],
+    input logic      [  ROOM_BITS-1:0]                room           [   NUM_BUFS],
 
     // read engine
     input logic [FLITS_BITS-1:0] engine_remain,
@@ -112,6 +112,17 @@ module mr_ibuf_chk
     input logic    [    VC_BITS-1:0] flit_vc,
     input logic    [  TILE_BITS-1:0] flit_col
 );
+
+  // place a of a VC entered the window before place b
+  function automatic logic place_before(input logic [NUM_PAIRS-1:0] pairs, input int a,
+                                        input int b);
+    int low;
+    int high;
+    low  = (a < b) ? a : b;
+    high = (a < b) ? b : a;
+    return (a < b) ? pairs[low*(2*WINDOW_K-low-1)/2+(high-low-1)]
+        : !pairs[low*(2*WINDOW_K-low-1)/2+(high-low-1)];
+  endfunction
 
   // --------------------------------------------------------------------------
   // Slot ownership shadow
@@ -371,7 +382,9 @@ module mr_ibuf_chk
         for (int q = 0; q < WINDOW_K; q++) begin
           if (entry_valid[v*WINDOW_K+p] && entry_valid[v*WINDOW_K+q]
               && entry_routed[v*WINDOW_K+p] && !entry_routed[v*WINDOW_K+q]
-              && entry_older[v*WINDOW_K+p][v*WINDOW_K+q]) begin
+              && (p != q) && place_before(
+                  entry_older[v], q, p
+              )) begin
             routed_in_order = 1'b0;
           end
         end
@@ -446,11 +459,13 @@ module mr_ibuf_chk
   // A requested entry is never older than its request. While any request of
   // the same target that went out before it is still pending, its age stays
   // at zero. The order is taken from the request and grant streams.
-  logic [NUM_ENTRIES-1:0] answered;
-  logic [NUM_ENTRIES-1:0] ahead_q           [NUM_ENTRIES];
-  logic [NUM_ENTRIES-1:0] ahead_d           [NUM_ENTRIES];
-  logic                   age_after_request;
-  logic                   age_held;
+  logic        [NUM_ENTRIES-1:0] answered;
+  logic        [NUM_ENTRIES-1:0] ahead_q           [NUM_ENTRIES];
+  logic        [NUM_ENTRIES-1:0] ahead_d           [NUM_ENTRIES];
+  logic                          age_after_request;
+  logic                          age_held;
+  int unsigned                   since_request     [NUM_ENTRIES];
+  int unsigned                   since_request_q   [NUM_ENTRIES];
 
   always_comb begin
     logic [NUM_ENTRIES-1:0] pending;
@@ -477,7 +492,7 @@ module mr_ibuf_chk
         end
       end
 
-      if (pending[e] && (32'(entry_age[e]) > 32'(entry_wait[e]))) begin
+      if (pending[e] && (32'(entry_age[e]) > since_request[e])) begin
         age_after_request = 1'b0;
       end
       if (pending[e] && (ahead_q[e] != '0) && (entry_age[e] != '0)) begin
@@ -486,14 +501,24 @@ module mr_ibuf_chk
     end
   end
 
+  // cycles since the request was on the bus, zero in that cycle
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      since_request[e] = (req_valid && !req_cancel && (req_tag == TAG_BITS'(e))) ? 0
+          : since_request_q[e];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        ahead_q[e] <= '0;
+        ahead_q[e]         <= '0;
+        since_request_q[e] <= 0;
       end
     end else begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        ahead_q[e] <= ahead_d[e];
+        ahead_q[e]         <= ahead_d[e];
+        since_request_q[e] <= since_request[e] + 1;
       end
     end
   end
@@ -640,7 +665,6 @@ bind mr_ibuf mr_ibuf_chk u_chk (
     .entry_older     (u_window.older_q),
     .entry_route     (u_window.route_q),
     .entry_age       (u_window.age_q),
-    .entry_wait      (u_window.wait_q),
     .room            (u_window.u_room.room_q),
     .engine_remain   (u_dispatch.remain_q),
     .engine_link     (u_dispatch.link_seen),

@@ -1,0 +1,185 @@
+// ============================================================================
+// mr_ibuf_window_send.sv : dispatch choice and fast start
+// ============================================================================
+
+module mr_ibuf_window_send
+  import mr_pkg::*;
+#(
+    localparam int NUM_ENTRIES = NUM_VCS * WINDOW_K,
+    localparam int NUM_BUFS    = NUM_CLASSES * TILE_DIM,
+    localparam int BUF_BITS    = 1 + TILE_BITS,
+    localparam int NUM_PAIRS   = WINDOW_K * (WINDOW_K - 1) / 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // entry state
+    input logic [NUM_ENTRIES-1:0]                entry_class,
+    input logic [NUM_ENTRIES-1:0][ BUF_BITS-1:0] entry_buf,
+    input logic [NUM_ENTRIES-1:0]                room_fit,
+    input logic [NUM_ENTRIES-1:0]                drop_cand,
+    input logic [NUM_ENTRIES-1:0]                granted_live,
+    input logic [    NUM_VCS-1:0][NUM_PAIRS-1:0] older,
+
+    // grants, per tile column
+    input logic    gnt_valid[TILE_DIM],
+    input mr_gnt_t gnt      [TILE_DIM],
+
+    // read engine and room
+    input logic                queue_space,
+    input logic                engine_idle,
+    input logic                queue_empty,
+    input logic                busy_valid,
+    input logic [BUF_BITS-1:0] busy_buf,
+
+    // dispatch choice
+    output logic                sel_drop,
+    output logic                sel_push,
+    output logic [TAG_BITS-1:0] sel_entry,
+
+    // fast start
+    output logic                 fast_valid,
+    output logic [ TAG_BITS-1:0] fast_entry,
+    output logic [TILE_BITS-1:0] fast_col
+);
+
+  // place a of a VC entered before place b
+  function automatic logic place_before(input logic [NUM_PAIRS-1:0] pairs, input int a,
+                                        input int b);
+    int low;
+    int high;
+    low  = (a < b) ? a : b;
+    high = (a < b) ? b : a;
+    return pairs[low*(2*WINDOW_K-low-1)/2+(high-low-1)] ^ (a > b);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Fast start
+  // --------------------------------------------------------------------------
+  // With the read engine idle and nothing granted, a grant starts its packet
+  // in the cycle it arrives, which keeps grant to first flit at three cycles.
+  logic [TILE_DIM-1:0] fast_ok;
+
+  always_comb begin
+    fast_entry = '0;
+    fast_col   = '0;
+    for (int c = TILE_DIM - 1; c >= 0; c--) begin
+      fast_ok[c] = gnt_valid[c] && !gnt[c].drop && !gnt[c].deny && room_fit[gnt[c].tag0]
+                   && !(busy_valid && (busy_buf == {entry_class[gnt[c].tag0], TILE_BITS'(c)}));
+      if (fast_ok[c]) begin
+        fast_entry = gnt[c].tag0;
+        fast_col   = TILE_BITS'(c);
+      end
+    end
+    fast_valid = engine_idle && queue_empty && (granted_live == '0) && (fast_ok != '0);
+  end
+
+  // --------------------------------------------------------------------------
+  // Candidates per row buffer
+  // --------------------------------------------------------------------------
+  // Within an input VC the granted packets of one row buffer leave in the
+  // order they entered. Across VCs each row buffer serves the VCs in turn,
+  // and the VC whose turn it is holds the buffer until its packet fits.
+  logic [NUM_ENTRIES-1:0]               first;
+  logic [NUM_ENTRIES-1:0][NUM_BUFS-1:0] buf_hot;
+  logic [   NUM_BUFS-1:0][ NUM_VCS-1:0] buf_vcs;
+  logic [    NUM_VCS-1:0][NUM_BUFS-1:0] vc_turn;
+  logic [    VC_BITS-1:0]               turn_q  [NUM_BUFS];
+  logic [NUM_ENTRIES-1:0]               ready;
+
+  always_comb begin
+    first = granted_live;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int low = 0; low < WINDOW_K; low++) begin
+        for (int high = low + 1; high < WINDOW_K; high++) begin
+          logic both;
+          both = granted_live[v*WINDOW_K+low] && granted_live[v*WINDOW_K+high]
+                 && (entry_buf[v*WINDOW_K+low] == entry_buf[v*WINDOW_K+high]);
+          if (both && place_before(older[v], low, high)) begin
+            first[v*WINDOW_K+high] = 1'b0;
+          end
+          if (both && !place_before(older[v], low, high)) begin
+            first[v*WINDOW_K+low] = 1'b0;
+          end
+        end
+      end
+    end
+
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      logic [TILE_DIM-1:0] col_hot;
+      col_hot    = TILE_DIM'(1) << entry_buf[e][TILE_BITS-1:0];
+      buf_hot[e] = entry_buf[e][BUF_BITS-1] ? {col_hot, TILE_DIM'(0)} : {TILE_DIM'(0), col_hot};
+    end
+
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      logic [NUM_VCS-1:0] after;
+      logic [NUM_VCS-1:0] turn;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        buf_vcs[b][v] = 1'b0;
+        for (int p = 0; p < WINDOW_K; p++) begin
+          buf_vcs[b][v] = buf_vcs[b][v] || (first[v*WINDOW_K+p] && buf_hot[v*WINDOW_K+p][b]);
+        end
+        after[v] = buf_vcs[b][v] && (VC_BITS'(v) >= turn_q[b]);
+      end
+      after = (after != '0) ? after : buf_vcs[b];
+      turn  = after & ~(after - 1'b1);
+      for (int v = 0; v < NUM_VCS; v++) begin
+        vc_turn[v][b] = turn[v];
+      end
+    end
+
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      ready[e] = first[e] && ((vc_turn[e/WINDOW_K] & buf_hot[e]) != '0) && room_fit[e]
+                 && !(busy_valid && (busy_buf == entry_buf[e]));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Dispatch choice
+  // --------------------------------------------------------------------------
+  // Drops go first, lowest tag first. Ready packets, at most one per row
+  // buffer, are taken round-robin from the entry after the last one sent.
+  logic [NUM_ENTRIES-1:0] ready_after;
+  logic [NUM_ENTRIES-1:0] ready_from;
+  logic [   TAG_BITS-1:0] ready_entry;
+  logic [   TAG_BITS-1:0] drop_entry;
+  logic [   TAG_BITS-1:0] last_q;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      ready_after[e] = ready[e] && (TAG_BITS'(e) > last_q);
+    end
+    ready_from  = (ready_after != '0) ? ready_after : ready;
+    ready_entry = '0;
+    drop_entry  = '0;
+    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
+      if (ready_from[e]) begin
+        ready_entry = TAG_BITS'(e);
+      end
+      if (drop_cand[e]) begin
+        drop_entry = TAG_BITS'(e);
+      end
+    end
+
+    sel_drop  = drop_cand != '0;
+    sel_push  = (sel_drop || (ready != '0)) && queue_space;
+    sel_entry = sel_drop ? drop_entry : ready_entry;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_q <= '0;
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        turn_q[b] <= '0;
+      end
+    end else if (sel_push && !sel_drop) begin
+      last_q <= ready_entry;
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        if (entry_buf[ready_entry] == BUF_BITS'(b)) begin
+          turn_q[b] <= VC_BITS'(ready_entry / WINDOW_K) + 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
