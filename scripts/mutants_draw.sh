@@ -18,7 +18,9 @@ seed=$1
 shift
 table=dv/mutants.tsv
 [[ -f $table ]] || printf 'id\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
-next=$(($(wc -l <"$table")))
+# Rows leave the table when their line is gone, so the next id follows the
+# highest one rather than the row count.
+next=$(($(awk -F'\t' 'NR > 1 { id = substr($1, 2) + 0; if (id > top) top = id } END { print top + 0 }' "$table") + 1))
 odd=0
 owed=0
 
