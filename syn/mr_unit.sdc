@@ -9,6 +9,20 @@ set clk_period 2353
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Sending unit
+# Inputs are launched by flops and RAM macros of the neighboring units, which
+# hang on the same clock tree as this unit's own flops. They are timed from a
+# virtual clock whose source latency stands for that tree's insertion delay,
+# so that hold repair does not pad the capturing flops against an ideal
+# launch edge. 70 ps is just under the earliest sink of a unit tree at the
+# slow corner (74 ps in mr_ibuf_dispatch, 60 to 90 ps at the fast corner).
+# The latency must be given as source latency, because the tool drops the
+# network latency of a virtual clock once the clocks are propagated.
+set send_latency 70
+
+create_clock -name clk_send -period $clk_period
+set_clock_latency -source $send_latency [get_clocks clk_send]
+
 # ----------------------------------------------------------------------------
 # Boundary budget
 # ----------------------------------------------------------------------------
@@ -19,6 +33,9 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # receiver's first stage. The minimum input delay is just under the fastest
 # clock to output of a flop at the slow corner (69 ps for DFFHQNx1), and the
 # minimum output delay stands for a receiving flop with no logic before it.
+# Both input delays count from clk_send, so every input path, setup and hold,
+# starts send_latency later than before and no setup budget grows. Outputs
+# keep the ideal clk, as the receiving unit's tree is left out.
 set in_max_pct  0.30
 set out_max_pct 0.30
 set in_min      60
@@ -26,8 +43,8 @@ set out_min     0
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max [expr {$clk_period * $in_max_pct}]  -clock clk $data_inputs
-set_input_delay  -min $in_min                             -clock clk $data_inputs
+set_input_delay  -max [expr {$clk_period * $in_max_pct}]  -clock clk_send $data_inputs
+set_input_delay  -min $in_min                             -clock clk_send $data_inputs
 set_output_delay -max [expr {$clk_period * $out_max_pct}] -clock clk [all_outputs]
 set_output_delay -min $out_min                            -clock clk [all_outputs]
 
@@ -39,7 +56,7 @@ set_output_delay -min $out_min                            -clock clk [all_output
 set split_pct   0.50
 set split_ports {credit.charge_* out.ready}
 
-set_input_delay  -max [expr {$clk_period * $split_pct}] -clock clk \
+set_input_delay  -max [expr {$clk_period * $split_pct}] -clock clk_send \
   [get_ports -quiet -filter "direction == input" $split_ports]
 set_output_delay -max [expr {$clk_period * $split_pct}] -clock clk \
   [get_ports -quiet -filter "direction == output" $split_ports]
