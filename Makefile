@@ -19,8 +19,10 @@ ELAB_DIMS  ?= 2
 ELAB_UNITS ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile mr_col mr_tx mr_cong mr_csr
 SYN_UNITS  ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile_slots mr_tile_switch mr_col mr_tx mr_cong mr_csr
 # scripts/pnr.sh places mr_csr, mr_tile_slots, mr_col and mr_tile_switch at
-# TILE_DIM 2, and mr_ibuf as its own units.
-PNR_UNITS  ?= mr_vcsel mr_adapt mr_tx mr_rx mr_route mr_cong mr_ibuf mr_csr mr_tile_slots mr_col mr_tile_switch
+# TILE_DIM 2, and mr_ibuf as its own units. PNR_UNITS may run a few of them
+# again, but make pnr reports and judges the whole list.
+PNR_LIST   := mr_vcsel mr_adapt mr_tx mr_rx mr_route mr_cong mr_ibuf mr_csr mr_tile_slots mr_col mr_tile_switch
+PNR_UNITS  ?= $(PNR_LIST)
 PNR_GATE   ?= mr_tx
 TEST_LIST  ?= dv/tests.txt
 KNOWN_LIST ?= dv/known_failures.txt
@@ -67,6 +69,7 @@ synth:
 pnr:
 	@status=0; \
 	scripts/pnr.sh $(PNR_UNITS) || status=1; \
+	scripts/pnr_report.sh $(PNR_LIST) || status=1; \
 	scripts/pnr_gate.sh $(PNR_GATE) || status=1; \
 	exit $$status
 
