@@ -34,7 +34,7 @@ ARGS       ?=
 
 rtl_list = $(if $(filter 8,$(1)),rtl/mr_rtl.f,rtl/mr_td$(1).f)
 
-.PHONY: lint elab test coverage model formal synth pnr ci clean perf-latency perf-uniform \
+.PHONY: lint elab test coverage model formal synth pnr pnr-top ci clean perf-latency perf-uniform \
         perf-hotspot perf-adaptive perf-hotspot-late
 
 # ----------------------------------------------------------------------------
@@ -71,7 +71,12 @@ pnr:
 	scripts/pnr.sh $(PNR_UNITS) || status=1; \
 	scripts/pnr_report.sh $(PNR_LIST) || status=1; \
 	scripts/pnr_gate.sh $(PNR_GATE) || status=1; \
+	scripts/pnr_top.sh || status=1; \
 	exit $$status
+
+# mr_top at TILE_DIM 2: synthesis, reset from X in Icarus, smoke on the netlist
+pnr-top:
+	@scripts/pnr_top.sh
 
 # ----------------------------------------------------------------------------
 # Unit testbench: make unit-<name> [DIM=2|4|8] [SEED=n] [ARGS=plusargs]

@@ -4,23 +4,26 @@
 # ============================================================================
 # Usage: dv/tb/build.sh TILE_DIM
 # The binary is build/verif/td<TILE_DIM>/Vtb. A build newer than every RTL and
-# testbench source is reused. BUILD_JOBS sets the parallel jobs.
+# testbench source is reused. BUILD_JOBS sets the parallel jobs. NETLIST=file
+# builds the same testbench on a synthesized mr_top in td<TILE_DIM>_netlist.
 set -euo pipefail
 
 dim=${1:?usage: build.sh TILE_DIM}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 
+netlist=${NETLIST:-}
 out=build/verif/td$dim
+[[ -z $netlist ]] || out=build/verif/td${dim}_netlist
 mkdir -p "$out"
 
 # one build at a time per size
-exec 9>"build/verif/td$dim.lock"
+exec 9>"$out.lock"
 flock 9
 
 if [[ -x $out/Vtb ]]; then
-  newer=$(find rtl dv/tb sw/include -newer "$out/Vtb" \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \
-    -o -name '*.vlt' -o -name '*.cpp' -o -name '*.h' -o -name build.sh \) -print -quit)
+  newer=$(find rtl dv/tb sw/include $netlist -newer "$out/Vtb" \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \
+    -o -name '*.vlt' -o -name '*.cpp' -o -name '*.h' -o -name build.sh -o -name '*.v' \) -print -quit)
   if [[ -z $newer ]]; then
     exit 0
   fi
@@ -41,12 +44,32 @@ opt_fast=-O1
 opt_slow=
 opt_global=-O1
 
+# Netlist
+# The netlist takes the place of the RTL, its bound checkers and the
+# hierarchical blocks, with the cell models and the behavioural models of the
+# register file macros beside it.
+if [[ -z $netlist ]]; then
+  sources=(--hierarchical -f dv/tb/tb.f)
+  makefile=Vmr_top_hier.mk
+  target=hier_build
+else
+  [[ -f $netlist ]] || {
+    echo "FAIL  netlist $netlist is missing"
+    exit 1
+  }
+  cells=${FLOW_HOME:?FLOW_HOME must hold the OpenROAD flow}/platforms/asap7/verilog/stdcell
+  sources=(--timescale 1ns/1ps -Wno-SPECIFYIGN "$netlist" "$cells"/*RVT*.v "$cells/empty.v"
+    syn/models/*.sv -f dv/tb/tb_cpp.f)
+  makefile=Vmr_top.mk
+  target=default
+fi
+
 verilator_args=(
-  --cc --exe --hierarchical -j "$jobs"
+  --cc --exe -j "$jobs"
   --assert --x-initial unique --x-assign unique -O2 -Wno-fatal
   --output-split 20000 --output-split-cfuncs 2000
   +define+MR_TILE_DIM="$dim"
-  -f dv/tb/tb.f
+  "${sources[@]}"
   --top-module mr_top
   -CFLAGS "-std=c++17 -DMR_TILE_DIM=$dim -I$root/dv/tb -I$root/sw/include"
   -o Vtb --Mdir "$out"
@@ -110,8 +133,8 @@ step=${BUILD_STEP:-all}
 stamp=$out/verilated.stamp
 verilated=0
 if [[ $step != verilate && -f $stamp ]]; then
-  newer=$(find rtl dv/tb sw/include -newer "$stamp" \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \
-    -o -name '*.vlt' -o -name '*.cpp' -o -name '*.h' -o -name build.sh \) -print -quit)
+  newer=$(find rtl dv/tb sw/include $netlist -newer "$stamp" \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \
+    -o -name '*.vlt' -o -name '*.cpp' -o -name '*.h' -o -name build.sh -o -name '*.v' \) -print -quit)
   [[ -n $newer ]] || verilated=1
 fi
 
@@ -120,13 +143,13 @@ if ((verilated == 0)); then
   rm -f "$stamp"
   {
     /usr/bin/time -v -o "$out/verilate.time" verilator "${verilator_args[@]}" &&
-      check_block_ports &&
+      { [[ -n $netlist ]] || check_block_ports; } &&
       touch "$stamp"
   } >"$out/build.log" 2>&1 || status=1
 fi
 if ((status == 0)) && [[ $step != verilate ]]; then
   /usr/bin/time -v -o "$out/build.time" \
-    make -C "$out" -f Vmr_top_hier.mk -j "$jobs" hier_build \
+    make -C "$out" -f "$makefile" -j "$jobs" "$target" \
     OPT_FAST="$opt_fast" OPT_SLOW="$opt_slow" OPT_GLOBAL="$opt_global" \
     >>"$out/build.log" 2>&1 || status=1
 fi

@@ -11,19 +11,4 @@ dv/tb/hier.vlt
 -f rtl/mr_chk.f
 
 // C++ testbench
-dv/tb/tb_util.cpp
-dv/tb/model.cpp
-dv/tb/scoreboard.cpp
-dv/tb/neighbor.cpp
-dv/tb/axi.cpp
-dv/tb/harness.cpp
-dv/tb/dut_vl.cpp
-dv/tb/test_lib.cpp
-dv/tb/test_route.cpp
-dv/tb/test_corner.cpp
-dv/tb/test_link.cpp
-dv/tb/test_perf.cpp
-dv/tb/test_adapt.cpp
-dv/tb/test_swap.cpp
-dv/tb/tests.cpp
-dv/tb/main.cpp
+-f dv/tb/tb_cpp.f
