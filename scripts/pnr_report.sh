@@ -47,7 +47,8 @@ fi
 (($# > 0)) || set -- "${all_units[@]}"
 
 # A result older than any source of the flow no longer stands for the design.
-sources=(rtl syn/models syn/config.mk syn/pnr.mk syn/mr_unit.sdc syn/pnr_check.tcl)
+# The checkers in rtl/chk are not synthesized and are left out.
+sources=(rtl/*.sv rtl/*.f rtl/if rtl/mem syn/models syn/config.mk syn/pnr.mk syn/mr_unit.sdc syn/pnr_check.tcl)
 
 # ----------------------------------------------------------------------------
 # Table
