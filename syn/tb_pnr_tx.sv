@@ -6,7 +6,7 @@
 
 module tb_pnr_tx;
 
-  localparam int FAB_FLIT_BITS = 281;
+  localparam int FAB_FLIT_BITS = 282;
   localparam int VC_BITS       = 3;
   localparam int NUM_VCS       = 8;
   localparam int CREDIT_BITS   = 10;
