@@ -260,6 +260,8 @@ module mr_ibuf_window
   entry_vec_t req_win;
   entry_vec_t cancel_cand;
   entry_vec_t cancel_win;
+  entry_vec_t blocked;
+  entry_vec_t local_move;
   logic       req_any;
   logic       cancel_any;
   mr_req_t    req_d;
@@ -296,6 +298,8 @@ module mr_ibuf_window
                     && !(route_q[e].ordered && order_hold[e/WINDOW_K][route_q[e].bank]);
       cancel_cand[e] = valid_q[e] && requested_q[e] && !granted_q[e] && !cancel_q[e]
                        && route_q[e].has_alt && expire_q[e];
+      blocked[e] = unrequested[e] && !moving_q[e] && !slot_ok[e];
+      local_move[e] = blocked[e] && route_q[e].has_alt && expire_q[e];
     end
   end
 
@@ -586,7 +590,9 @@ module mr_ibuf_window
   // expire_q is set once the request has been on the bus REROUTE_TIMEOUT - 1
   // cycles, so its cancel goes out REROUTE_TIMEOUT cycles after it. The wait
   // stops while expire_q is set, which keeps it below the timeout without a
-  // saturation test, and goes on if the timeout is raised.
+  // saturation test, and goes on if the timeout is raised. An entry that has
+  // not requested counts only the cycles in a row that the slot rule holds
+  // it back.
   logic [TIMEOUT_BITS-1:0] expire_at;
 
   assign expire_at = (reroute_timeout > TIMEOUT_BITS'(2)) ? reroute_timeout - TIMEOUT_BITS'(2) : '0;
@@ -600,7 +606,7 @@ module mr_ibuf_window
       end
     end else begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        if (req_win[e]) begin
+        if (req_win[e] || enter_hit[e] || (!requested_q[e] && !blocked[e])) begin
           wait_q[e]   <= '0;
           expire_q[e] <= reroute_timeout == TIMEOUT_BITS'(1);
         end else begin
@@ -624,7 +630,9 @@ module mr_ibuf_window
   // --------------------------------------------------------------------------
   // A denied packet waits in moving_q until its alternate has been read, one
   // packet per cycle, lowest tag first. The route and the target count are
-  // written together in the cycle the RAM word arrives.
+  // written together in the cycle the RAM word arrives. A packet that the
+  // slot rule held back for REROUTE_TIMEOUT cycles moves the same way without
+  // a request, because four requests that are never denied can fill its slot.
   logic       [TAG_BITS-1:0] read_entry;
   logic                      alt_valid_q;
   logic       [TAG_BITS-1:0] alt_entry_q;
@@ -654,7 +662,7 @@ module mr_ibuf_window
       move_nonmin_q  <= 1'b0;
       move_revised_q <= 1'b0;
     end else begin
-      moving_q       <= (moving_q & ~move_hit) | deny_hit;
+      moving_q       <= (moving_q & ~move_hit) | deny_hit | local_move;
       alt_valid_q    <= alt_read_valid;
       alt_entry_q    <= read_entry;
       move_nonmin_q  <= alt_valid_q;
