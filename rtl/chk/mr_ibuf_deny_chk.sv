@@ -18,9 +18,11 @@ module mr_ibuf_deny_chk
 
     // window
     input logic      [NUM_ENTRIES-1:0] entry_valid,
+    input logic      [NUM_ENTRIES-1:0] entry_routed,
     input logic      [NUM_ENTRIES-1:0] entry_requested,
     input logic      [NUM_ENTRIES-1:0] entry_granted,
     input logic      [NUM_ENTRIES-1:0] entry_cancel,
+    input logic      [NUM_ENTRIES-1:0] entry_moving,
     input logic      [  SLOT_BITS-1:0] entry_slot     [NUM_ENTRIES],
     input mr_route_t                   entry_route    [NUM_ENTRIES],
     input logic      [NUM_ENTRIES-1:0] grant_hit,
@@ -120,8 +122,89 @@ module mr_ibuf_deny_chk
   else $error("%m: cancel of tag %0d after %0d cycles", req_tag, on_bus_q[req_tag]);
 
   // --------------------------------------------------------------------------
+  // Moves without a request
+  // --------------------------------------------------------------------------
+  // A packet with an alternate that has not requested while four other
+  // requests of its target are pending is held back. It must move once it
+  // has been held back REROUTE_TIMEOUT cycles in a row, and not before. A run
+  // in which the timeout changed is not checked.
+  logic [NUM_ENTRIES-1:0] pending;
+  logic [NUM_ENTRIES-1:0] held;
+  logic [NUM_ENTRIES-1:0] move_ok;
+  logic [NUM_ENTRIES-1:0] run_changed;
+  logic [           31:0] held_run_q    [NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0] run_changed_q;
+  logic [NUM_ENTRIES-1:0] move_ok_q;
+  logic [NUM_ENTRIES-1:0] moving_prev_q;
+  logic [NUM_ENTRIES-1:0] deny_prev_q;
+
+  always_comb begin
+    pending = entry_valid & entry_requested & ~entry_granted;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      int same;
+      same = 0;
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        if ((j != e) && pending[j] && (entry_route[j].out_port == entry_route[e].out_port)
+            && (entry_route[j].out_vc == entry_route[e].out_vc)) begin
+          same++;
+        end
+      end
+      held[e] = entry_valid[e] && entry_routed[e] && !entry_requested[e] && !entry_moving[e]
+                && (entry_route[e].drop == DROP_NONE) && entry_route[e].has_alt
+                && (same >= REQ_SLOT_DEPTH);
+      run_changed[e] = run_changed_q[e] || (reroute_timeout != timeout_q[0]);
+      move_ok[e] = held[e] && (timeout_q[0] != '0)
+                   && (run_changed[e] || (held_run_q[e] + 32'd1 >= 32'(reroute_timeout)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_changed_q <= '0;
+      move_ok_q     <= '0;
+      moving_prev_q <= '0;
+      deny_prev_q   <= '0;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        held_run_q[e] <= '0;
+      end
+    end else begin
+      move_ok_q     <= move_ok;
+      moving_prev_q <= entry_moving;
+      deny_prev_q   <= deny_hit;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (held[e]) begin
+          if (held_run_q[e] != '1) begin
+            held_run_q[e] <= held_run_q[e] + 32'd1;
+          end
+          run_changed_q[e] <= run_changed[e];
+        end else begin
+          held_run_q[e]    <= '0;
+          run_changed_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_held
+    a_held_moves :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held[e] && (reroute_timeout != '0) && !run_changed[e]
+        |-> held_run_q[e] < 32'(reroute_timeout))
+    else $error("%m: entry %0d held back %0d cycles without a move", e, held_run_q[e]);
+
+    a_move_not_early :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_moving[e] && !moving_prev_q[e] && !deny_prev_q[e] |-> move_ok_q[e])
+    else $error("%m: entry %0d moved without a denial before its timeout", e);
+  end
+
+  // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
+  c_local_move :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (entry_moving & ~moving_prev_q & ~deny_prev_q) != '0);
+
   c_cancel :
   cover property (@(posedge clk) disable iff (!rst_n) req_valid && req_cancel);
 
@@ -138,9 +221,11 @@ bind mr_ibuf mr_ibuf_deny_chk u_deny_chk (
     .wr_head_bits   (wr.wr_data[mr_pkg::HEAD_BITS-1:0]),
     .alloc_slot     (u_store.alloc_slot),
     .entry_valid    (entry_valid),
+    .entry_routed   (u_window.routed_q),
     .entry_requested(u_window.requested_q),
     .entry_granted  (u_window.granted_q),
     .entry_cancel   (u_window.cancel_q),
+    .entry_moving   (u_window.moving_q),
     .entry_slot     (u_window.slot_q),
     .entry_route    (u_window.route_q),
     .grant_hit      (u_window.grant_hit),
