@@ -275,15 +275,18 @@ routed_q        1      The route result is known
 requested_q     1      The request has gone out and was not denied since
 granted_q       1      A grant was taken, with its pool, epoch and drop flag
 cancel_q        1      The cancel has gone out
-expire_q        1      The request has waited REROUTE_TIMEOUT - 1 cycles
+expire_q        1      The wait has reached REROUTE_TIMEOUT - 1 cycles
 route_q         25     Route without the alternate (mr_route_t), in_vc
                        given by the tag and has_alt kept
 slot_q          9      Head slot
 length_q        4      Payload length
 age_q           10     Age (section 5)
-wait_q          16     Cycles since the request, held while expire_q is set
+wait_q          16     Cycles since the request, or before the request the
+                       cycles in a row that the target count held the
+                       entry back, held while expire_q is set
 count_q         3      Target count or rank (section 3.1.2)
-moving_q        1      Denied, waiting for its alternate route
+moving_q        1      Denied or held back too long, waiting for its
+                       alternate route
 room_fit_q      1      The row buffer has room for the whole packet
 older_q         28     Per input VC, one bit per pair of places, set when
                        the lower place entered first
@@ -520,6 +523,19 @@ keeps its lane. Younger requests behind it, in the same slot or at other
 inputs of the same tile, are cancelled by their own inputs, so they are
 denied without ever being shown on the lane.
 
+Four such requests can fill a slot, and a packet of the same input for the
+same target then cannot request at all. A packet with an alternate that has
+not requested is therefore moved without a request once its target count
+(section 3.1.2) has held it back for REROUTE_TIMEOUT cycles in a row. The
+wait restarts in every cycle in which the count, with the request on the
+bus, is below REQ_SLOT_DEPTH. When the count first holds the packet back in
+cycle b, its alternate is read from the descriptor RAM in cycle
+b + REROUTE_TIMEOUT, one cycle later for every other move of the input read
+first, and the move follows as for a denial. The tile takes no part, because
+no request of the packet is pending. Without this rule a starved output held
+by moved packets, which have no alternate left, keeps every later packet of
+that input and target from ever being denied.
+
 The tile takes a cancel only for an ungranted request in its slot, at any of
 its entries. A cancel for any other tag is ignored, because the grant of that
 request is then already on its way to the input. From the cycle after the
@@ -568,7 +584,8 @@ Further cancelled entries of the same slot are decided one per cycle after
 the first. A cancel that joins a running hold is decided when that hold ends,
 up to three cycles earlier than listed.
 
-On a denial the input moves the packet to its alternate. out_port and out_vc
+On a denial, or on a move without a request, the input moves the packet to
+its alternate. out_port and out_vc
 take alt_port and alt_vc, nonminimal is set, inter_group takes
 alt_inter_group, revised takes alt_revised and has_alt is cleared. mr_vcsel
 sets alt_revised when the alternate is taken at the first local hop, or when

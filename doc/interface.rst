@@ -390,6 +390,14 @@ of the same input that goes first and every other grant that the same tile
 returns to that input first. CNT_NONMIN counts the move, and CNT_REVISED
 counts it at the first local hop.
 
+An input has at most four requests waiting for one output and output VC, so
+four packets that are never denied can keep a later packet of the same input
+for the same output and VC from requesting at all. A packet with an
+alternate that is held back in this way for REROUTE_TIMEOUT cycles in a row
+takes its alternate without a request, counted like a denial. This keeps the
+rule above that packets which are never denied never keep other packets
+from being denied.
+
 6 Errors and link events
 ========================
 
