@@ -75,6 +75,8 @@ module tb_ibuf;
   int p_alt_igroup       [   MAX_PKTS];
   bit p_alt_rev          [   MAX_PKTS];
   bit p_moved            [   MAX_PKTS];
+  int p_held_run         [   MAX_PKTS];
+  bit p_movable          [   MAX_PKTS];
   int p_cancel_cyc       [   MAX_PKTS];
   int p_move_cyc         [   MAX_PKTS];
 
@@ -131,6 +133,7 @@ module tb_ibuf;
   int target_gnt_cyc     [NUM_TARGETS];
   int answer_q           [NUM_TARGETS] [      $];
   int answer_target      [   MAX_PKTS];
+  int answer_next        [NUM_TARGETS];
   bit tag_busy           [   NUM_TAGS];
   bit grant_en;
   int gnt_min;
@@ -161,6 +164,7 @@ module tb_ibuf;
   int cov_deny_same;
   int cov_rerequest;
   int cov_moved_sent;
+  int cov_local_move;
 
   // scoreboard
   int key_q              [   NUM_KEYS] [      $];
@@ -303,6 +307,8 @@ module tb_ibuf;
     p_alt_igroup[id]  = urand(0, GROUP_ENTRIES - 1);
     p_alt_rev[id]     = chance(50);
     p_moved[id]       = 1'b0;
+    p_held_run[id]    = 0;
+    p_movable[id]     = 1'b0;
     p_cancel_cyc[id]  = -1;
     p_move_cyc[id]    = -10;
     p_requested[id]   = 1'b0;
@@ -386,6 +392,7 @@ module tb_ibuf;
       target_q[t].delete();
       target_gnt_cyc[t] = -100;
       answer_q[t].delete();
+      answer_next[t] = 0;
     end
     for (int k = 0; k < NUM_KEYS; k++) key_q[k].delete();
     f_write_cyc.delete();
@@ -460,6 +467,7 @@ module tb_ibuf;
   task automatic answer(input int id, input int at);
     int target;
     target = answer_target[id];
+    answer_next[target]++;
     foreach (answer_q[target][k]) begin
       if (answer_q[target][k] == id) begin
         answer_q[target].delete(k);
@@ -483,18 +491,18 @@ module tb_ibuf;
     end
     n_moves++;
     if (p_alt_rev[id] && !p_revised[id]) n_moves_rev++;
-    p_port[id]          = p_alt_port[id];
-    p_ovc[id]           = p_alt_ovc[id];
-    p_nonmin[id]        = 1'b1;
-    p_igroup[id]        = p_alt_igroup[id];
-    p_revised[id]       = p_alt_rev[id];
-    p_has_alt[id]       = 1'b0;
-    p_moved[id]         = 1'b1;
-    p_move_cyc[id]      = cyc + 1;
-    p_requested[id]     = 1'b0;
-    p_cancel_cyc[id]    = -1;
-    tag_busy[p_tag[id]] = 1'b0;
-    vc_first[p_vc[id]]  = 0;
+    p_port[id]       = p_alt_port[id];
+    p_ovc[id]        = p_alt_ovc[id];
+    p_nonmin[id]     = 1'b1;
+    p_igroup[id]     = p_alt_igroup[id];
+    p_revised[id]    = p_alt_rev[id];
+    p_has_alt[id]    = 1'b0;
+    p_moved[id]      = 1'b1;
+    p_move_cyc[id]   = cyc + 1;
+    p_requested[id]  = 1'b0;
+    p_cancel_cyc[id] = -1;
+    if (p_tag[id] >= 0) tag_busy[p_tag[id]] = 1'b0;
+    vc_first[p_vc[id]] = 0;
   endtask
 
   task automatic take_request(input mr_req_t req);
@@ -528,6 +536,27 @@ module tb_ibuf;
         id = c;
       end
     end
+
+    // A request without an alternate can also come from a packet that its
+    // target count held back for the timeout, and that moved to its
+    // alternate without a request. Such a packet up to the match above has
+    // moved, the match itself when its alternate names its own target.
+    if (!req.has_alt) begin
+      for (int i = vc_first[v]; i < vc_list[v].size(); i++) begin
+        int c;
+        c = vc_list[v][i];
+        if (!p_requested[c] && p_drop[c] == 0 && p_has_alt[c] && p_movable[c] && target_of(
+                p_alt_port[c], p_alt_ovc[c]
+            ) == target) begin
+          move_packet(c);
+          p_move_cyc[c] = cyc - 2;
+          cov_local_move++;
+          id = c;
+          break;
+        end
+        if (c == id) break;
+      end
+    end
     if (id < 0)
       $fatal(
           1, "tb_ibuf: cycle %0d request for VC %0d target %0d matches no packet", cyc, v, target
@@ -539,7 +568,14 @@ module tb_ibuf;
           1, "tb_ibuf: packet %0d requested length %0d, head says %0d", id, req.length, p_len[id]
       );
     if (req.has_alt != p_has_alt[id])
-      $fatal(1, "tb_ibuf: packet %0d requested with has_alt %0b", id, req.has_alt);
+      $fatal(
+          1,
+          "tb_ibuf: packet %0d requested with has_alt %0b, held back %0d cycles, movable %0b",
+          id,
+          req.has_alt,
+          p_held_run[id],
+          p_movable[id]
+      );
     if (p_moved[id]) cov_rerequest++;
     if (target_q[target].size() >= REQ_SLOT_DEPTH)
       $fatal(1, "tb_ibuf: more outstanding requests for target %0d than a slot holds", target);
@@ -854,6 +890,25 @@ module tb_ibuf;
       if (cfg.move_revised) n_strobe_rev++;
       if (row.req_valid) take_request(row.req);
       if (row.flit_valid) take_flit(row.flit, row.flit_col);
+
+      // ---- target counts that hold back packets with an alternate
+      // The count of cycle cyc still holds the answers on gnt in that cycle.
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int i = vc_first[v]; i < vc_list[v].size(); i++) begin
+          int c;
+          int t;
+          c = vc_list[v][i];
+          t = target_of(p_port[c], p_ovc[c]);
+          if (p_route_cyc[c] >= 0 && p_route_cyc[c] < cyc && !p_requested[c] && p_drop[c] == 0
+              && p_has_alt[c] && answer_q[t].size() + answer_next[t] >= REQ_SLOT_DEPTH) begin
+            p_held_run[c]++;
+            if (timeout != 0 && p_held_run[c] >= timeout) p_movable[c] = 1'b1;
+          end else begin
+            p_held_run[c] = 0;
+          end
+        end
+      end
+      for (int t = 0; t < NUM_TARGETS; t++) answer_next[t] = 0;
 
       // ---- route results for cycle cyc + 1
       rtres.valid <= rt_v[2];
@@ -1274,6 +1329,59 @@ module tb_ibuf;
              count, n_moves - moves_before, n_moves_rev - revised_before);
   endtask
 
+  // Four input VCs share one target, and requests without an alternate wait
+  // long for their grants, so they fill the slot and hold back the packets
+  // with an alternate behind them.
+  task automatic phase_held(input string name, input int limit, input int count);
+    int made;
+    int start;
+    int moves_before;
+    int local_before;
+    moves_before = n_moves;
+    local_before = cov_local_move;
+    settings(10, 1, 40 * limit, 30, 0, 80);
+    alt_pct             = 50;
+    deny_pct            = 100;
+    timeout             = limit;
+    cfg.reroute_timeout = TIMEOUT_BITS'(limit);
+    grant_en            = 1'b1;
+    drain_en            = 1'b1;
+    made                = 0;
+    start               = cyc;
+    while (made < count) begin
+      if (cyc - start > 400 * count) $fatal(1, "tb_ibuf: %s traffic stalled", name);
+      for (int v = 0; v < 4; v++) begin
+        if (tx_q[v].size() < 3 && made < count && chance(40)) begin
+          int len;
+          len = urand(0, MAX_PKT_FLITS - 1);
+          void'(add_pkt(v, len, len + 1, KIND_NORMAL, 0, 1, 2));
+          made++;
+        end
+      end
+      wait_cycles(1);
+    end
+    wait_quiet(name, 80000);
+    timeout             = 0;
+    cfg.reroute_timeout = '0;
+    alt_pct             = 30;
+    deny_pct            = 0;
+    wait_cycles(2 * NUM_TAGS);
+    if (n_strobe != n_moves || n_strobe_rev != n_moves_rev)
+      $fatal(
+          1,
+          "tb_ibuf: %s: %0d nonminimal and %0d revised strobes for %0d and %0d moves",
+          name,
+          n_strobe,
+          n_strobe_rev,
+          n_moves,
+          n_moves_rev
+      );
+    if (cov_local_move == local_before)
+      $fatal(1, "tb_ibuf: %s: no packet moved without a request", name);
+    $display("tb_ibuf: %s: timeout %0d, %0d packets, %0d moved, %0d of them without a request",
+             name, limit, count, n_moves - moves_before, cov_local_move - local_before);
+  endtask
+
   // fill all 512 slots with every VC holding at least a maximum packet
   task automatic phase_full(input string name);
     int total;
@@ -1633,6 +1741,7 @@ module tb_ibuf;
     phase_first_flit();
     phase_deny("denial", 12, 3000);
     phase_deny("denial at once", 1, 1500);
+    phase_held("denial behind requests without an alternate", 12, 1000);
     phase_full("full buffer at the end");
 
     $display(
@@ -1663,6 +1772,7 @@ module tb_ibuf;
     $display(
         "tb_ibuf: coverage: denials %0d, in one cycle from two tiles %0d, requested again %0d, moved packets sent %0d",
         cov_deny, cov_deny_same, cov_rerequest, cov_moved_sent);
+    $display("tb_ibuf: coverage: moves without a request %0d", cov_local_move);
     if (cov_cancel_exact == 0 || cov_cancel_kept == 0 || cov_cancel_behind == 0 || cov_deny == 0
         || cov_deny_same == 0 || cov_rerequest == 0 || cov_moved_sent == 0)
       $fatal(1, "tb_ibuf: a denial coverage point was never hit");
