@@ -619,7 +619,9 @@ mr_ibuf_deny_chk  A denial names an entry that is requested, not granted and
                   had an alternate and is not ordered. A denied packet
                   requests again before it is granted or leaves the window.
                   A cancel leaves at least REROUTE_TIMEOUT cycles after its
-                  request.
+                  request. A packet with an alternate that its target count
+                  holds back moves without a request once it has been held
+                  back REROUTE_TIMEOUT cycles in a row, and not before.
 ================  ============================================================
 
 3.6 Ordered packets across a bank swap
