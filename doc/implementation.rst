@@ -12,28 +12,61 @@ miri-rtr Implementation
 the stock OpenROAD flow on ASAP7 and times it with OpenSTA at the slow corner
 (WC, RVT) against the 425 MHz clock (2,353 ps). ``scripts/synth.sh`` runs the
 units one after another with the settings of ``syn/config.mk`` and
-``syn/mr_unit.sdc``. The two logic blocks of mr_tile (mr_tile_slots and
-mr_tile_switch) stand in for the tile. Units with interface ports are
-synthesized as they are, and slang turns those ports into plain ports.
+``syn/mr_unit.sdc``, and ``scripts/synth.sh UNIT`` runs one of them. The two
+logic blocks of mr_tile (mr_tile_slots and mr_tile_switch) stand in for the
+tile. Units with interface ports are synthesized as they are, and slang
+turns those ports into plain ports.
 
 Register arrays are read as flops and not inferred as memories. As memories,
 the entry arrays of mr_ibuf_window get hundreds of constant-address ports,
 and Yosys spent 15 minutes on their write priorities for the window alone.
 
+``syn/config.mk`` sets NUM_CORES from nproc, and ``MAKEFLAGS=NUM_CORES=2``
+overrides it. Only the OpenROAD steps use it, so it does not change the time
+spent in Yosys.
+
 The target fails when a unit does not synthesize, a report line is missing,
-check_setup reports a problem, or a setup or hold slack is negative. On
-earlier revisions a run of every unit took about 90 minutes on the shared
-8-core development machine, of which mr_tile_slots took 30 and mr_ibuf 9.
+check_setup reports a problem, or a setup or hold slack is negative.
+``syn/sta.tcl`` reads only the WC libraries, so the hold slack of synthesis
+is taken at WC. Hold at the fast corner is first checked after layout
+(section 2.2).
 
 1.2 Constraints
 ---------------
 
-Every port has an input or output delay of 30 % of the period, with minimum
-delays of 60 ps at the inputs and 0 ps at the outputs. The credit charge and
-the output ready cross between mr_col and mr_tx with no flop at either end,
-so their ports take 50 % of the period on each side. rst_n keeps an ideal
-driver because its fanout tree is built at placement. No wire load is
-modelled.
+Every unit is timed at 425 MHz with separate minimum and maximum delays on
+all ports. The budgets of ``syn/mr_unit.sdc`` are listed in the following
+table.
+
+=======================  ==============================  ========  ========
+Ports                    Maximum delay                   Minimum   Clock
+                                                         delay
+=======================  ==============================  ========  ========
+Inputs                   30 % of the period (705.9 ps)   60 ps     clk_send
+Outputs                  30 % of the period              0 ps      clk
+credit.charge_* and      50 % of the period              as above  as above
+out.ready
+=======================  ==============================  ========  ========
+
+The credit charge and the output ready cross between mr_col and mr_tx with
+no flop at either end, which is why their ports take half the period on
+each side.
+
+Inputs are timed from a virtual clock, clk_send, with a source latency of
+70 ps. It stands for the clock tree of the sending unit, whose flops and RAM
+macros hang on the same tree as the capturing flops. Counted from an ideal
+edge, the minimum input delay met capturing flops that see the propagated
+clock of the unit, and hold repair padded every input path by the insertion
+delay of the tree. 70 ps is just under the earliest sink of the
+mr_ibuf_dispatch tree at the slow corner (74 ps, against 162 ps for its flit
+register, which sees 89 ps at the fast corner). The latency must be given
+with -source, because the tool drops the network latency of a virtual clock
+once the clocks are propagated. The maximum input delays keep their values,
+so every input path, also one that runs straight to an output, has 70 ps
+less setup slack than with the ideal edge. Outputs keep the ideal clock.
+
+rst_n keeps an ideal driver because its fanout tree is built at placement.
+No wire load is modelled.
 
 1.3 RAM macros
 --------------
@@ -49,62 +82,113 @@ checks the tiled wrapper against a reference array for five shapes.
 1.4 Results
 -----------
 
-The table below joins runs of several revisions. The revision of each unit
-is given in the following table.
+Every unit except mr_ibuf and mr_tile_slots was synthesized alone with
+``scripts/synth.sh UNIT`` on revision 8b3d4de. The RTL of those nine units
+has not changed since, because the later changes to ``rtl/`` touch only the
+mr_ibuf files, ``rtl/mr_rtl.f`` and the checkers, so their figures hold for
+the RTL of this release. mr_ibuf was synthesized with
+``scripts/synth.sh mr_ibuf`` on the RTL of this release, with the rebuilt
+request window. mr_tile_slots did not finish (section 1.5). Every run used
+``MAKEFLAGS=NUM_CORES=2`` on the shared 8-core machine at a load average of
+15 to 47, so the wall times are long against the CPU times.
 
-==============================================================  ==================
-Revision                                                        Units
-==============================================================  ==================
-This release before the ordered hold across a bank swap, with   mr_rx, mr_route,
-register arrays read as flops                                   mr_adapt,
-                                                                mr_vcsel, mr_tx,
-                                                                mr_cong
-This release before register arrays were read as flops          mr_tile_switch
-After the stage split of the allocator                          mr_col
-Start of this release                                           mr_csr
-After the dispatch queue of mr_ibuf, before the four-request    mr_ibuf
-window, the 13-flit row buffers and the input age rule
-Before the denial changes of the previous release               mr_tile_slots
-==============================================================  ==================
+These runs were made before the inputs were timed from clk_send, with every
+input delay counted from the ideal clk. Under the SDC of section 1.2 each
+path that starts at an input loses 70 ps of setup slack. Every positive
+slack in the table is above 70 ps, but make synth has not been run again
+with the current SDC.
 
-The results of the last run of each unit are listed in the following table.
-Area includes the macros.
+The results are listed in the following table. Area includes the macros.
+Setup and hold slack are taken at WC with an ideal clock. Time is the wall
+time of the ``scripts/synth.sh`` call. Memory is the maximum resident set of
+the largest process from ``/usr/bin/time -v``, and for mr_ibuf the peak of
+the Yosys step in the flow log.
 
-==============  =======  ==========  ======  ======  ========  ==================================================
-Unit            Cells    Area (um2)  Flops   Macros  Setup     Critical path
-                                                     slack
-                                                     (ps)
-==============  =======  ==========  ======  ======  ========  ==================================================
-mr_rx           8,786    1,187.0     1,186   0       552.6     cfg.reserve[6] to u_credit.held_q[7]
-mr_route        12,844   3,761.8     1,523   8       461.0     cfg.group_count[4] to scaled_q[7]
-mr_adapt        5,777    607.0       202     0       695.3     cand.valiant_port[6] to cost_valiant_q[8]
-mr_vcsel        780      88.5        47      0       1,073.2   sel.port[0] to rtres.route[10]
-mr_ibuf         74,809   18,371.2    7,878   32      206.2     rtres.valid to u_route.u_desc macro ren_in
-mr_tile_slots   230,015  30,356.8    25,344  0       788.3     cgnt[83] to gnt_q[0][33]
-mr_tile_switch  360,262  49,773.4    61,816  0       1,067.9   col_id[0] to g_in[4].g_cls[0].u_buf.mem[5][100]
-mr_col          320,996  43,668.0    55,310  0       45.4      credit.cnt_res[0] to credit.charge_pool
-mr_tx           3,880    517.9       444     0       206.8     credit.charge_flits[0] to pend_vc_q[0]
-mr_csr          195,391  24,689.9    24,451  0       666.9     rst_n to s_axi_bvalid
-mr_cong         36,910   3,091.0     1,124   0       514.9     cong[8].metric[5] to col_field_q[28]
-==============  =======  ==========  ======  ======  ========  ==================================================
+==============  =======  ==========  ======  ======  ========  =======  =============================================  ===========  ======
+Unit            Cells    Area (um2)  Flops   Macros  Setup     Hold     Worst setup path                               Time         Memory
+                                                     WC (ps)   WC (ps)                                                              (GB)
+==============  =======  ==========  ======  ======  ========  =======  =============================================  ===========  ======
+mr_rx           8,786    1,187.0     1,186   0       552.6     42.6     cfg.reserve[6] to u_credit.held_q[7]           1 min 33 s   0.30
+mr_route        12,846   3,762.5     1,525   8       461.0     45.9     cfg.group_count[4] to scaled_q[7]              1 min 21 s   0.31
+mr_adapt        5,900    623.1       206     0       652.4     45.9     cand.valiant_port[6] to cost_valiant_q[11]     57 s         0.29
+mr_vcsel        782      89.3        49      0       1,073.2   45.9     sel.port[0] to rtres.route[12]                 34 s         0.28
+mr_ibuf         120,344  22,843.5    8,368   32      -414.2    42.6     u_window.route_q to u_store.u_side.rd_data[2]  56 min       0.87
+mr_tile_switch  364,757  49,998.6    61,968  0       1,091.2   91.9     col_id[0] to g_in[7].g_cls[1].u_buf.mem[2820]  25 min 52 s  1.32
+mr_col          326,224  43,800.0    55,475  0       96.3      84.0     credit.cnt_res[41] to credit.charge_pool       14 min 24 s  1.10
+mr_tx           3,974    536.2       470     0       227.0     66.9     credit.charge_flits[0] to pend_vc_q[0]         1 min 0 s    0.29
+mr_csr          195,440  24,605.9    24,444  0       666.0     72.2     rst_n to s_axi_bvalid                          28 min 11 s  1.41
+mr_cong         37,032   3,101.9     1,142   0       515.4     66.9     cong[3].metric[6] to col_field_q[18]           58 s         0.43
+==============  =======  ==========  ======  ======  ========  =======  =============================================  ===========  ======
 
-Each unit except mr_csr and mr_cong is placed 64 times in the core. From the
-table, the core comes to about 9.5 mm2 of cells and macros, with 2,560
-macros (the group tables, and the flit, sideband, link, free list,
-descriptor and wait RAMs of mr_ibuf). Placement, buffering and wires are not
-in these figures, and the estimate is not that of this release because of
-the revisions above. Yosys merges the identical row banks of mr_cong into
-one bank, so its flop count is that of one column stage and one row bank.
+mr_ibuf misses 425 MHz by 414.2 ps, with a total negative slack of
+-19,905 ps. Every failing endpoint lies behind the dispatch choice of the
+window, on paths through the following logic:
 
-The lone-start path of mr_tile_switch runs from the state of a row buffer
-through the lone check and the start length into room_q. At 1,217 ps, with a
-slack of 1,113.5 ps, it is the slowest path of the unit between flops.
+- the choice per row buffer and input VC,
+- the round-robin over the ready entries,
+- the slot multiplexer,
+- the read addresses of the flit, sideband and link RAMs.
+
+A second attempt at the timing of mr_ibuf gave FIGURE_IBUF_SYNTH.
+
+The window alone was counted in two ways, listed in the following table,
+against its budget of 50,000 cells and 6,000 flops. The generic count is
+read with ``yosys -p 'read_slang ...; hierarchy -top mr_ibuf_window; synth
+-noabc -flatten; stat'``, and the flow count with the flow's synth target
+for UNIT=mr_ibuf_window and the settings of ``syn/config.mk``.
+
+================================  =======  =====  ==========  ======
+Count                             Cells    Flops  Area (um2)  Time
+================================  =======  =====  ==========  ======
+Generic, before ABC               93,779   5,400
+Flow synthesis with the ASAP7     101,960  5,400  11,560      52 min
+cells
+================================  =======  =====  ==========  ======
+
+Of the generic count, the target counts and ranks take about 23,000 cells,
+the dispatch choice about 16,000 and the request and cancel choice about
+4,400. The entry registers with their updates, compares and output
+multiplexers take the rest.
+
+The worst path of each of the other nine units starts at an input port. That
+of mr_col runs to an output port with no flop between them. With an input
+delay of 706 ps on cnt_res and an output delay of 1,176.5 ps on charge_pool,
+the path has 470 ps, of which it uses 374 ps. The slowest register endpoints
+of mr_col are u_load.waiting[10] (245.1 ps) and the stage 1 spare registers
+of u_alloc (253.2 ps).
+
+Each unit except mr_csr and mr_cong is placed 64 times in the core. With
+these instance counts, the units of the table come to about 7.9 mm2 of cells
+and macros, with 2,560 macros (the group tables of mr_route, and the flit,
+sideband, link, free list, descriptor and wait RAMs of mr_ibuf). This is an
+estimate. It leaves out mr_tile_slots (64 instances), which has no result,
+and placement, buffering and wires, and it counts mr_ibuf at a netlist that
+misses timing. Yosys merges the identical row banks of mr_cong into one
+bank, so its flop count is that of one column stage and one row bank.
 
 1.5 Runs that did not finish
 ----------------------------
 
-Since the eight-packet window, make synth of mr_ibuf has not finished in
-three tries. The runs are listed in the following table.
+``scripts/synth.sh mr_tile_slots`` was stopped by the out-of-memory killer of
+the kernel after 41 minutes, when the machine had no free memory left.
+Yosys reported a peak of 7.16 GB. About 22 minutes went to the Yosys passes
+before ABC on the flattened design and 18 to ABC, which had not ended. Slang
+uniquifies the unit into 512 mr_tile_slot and 136 mr_age_arb modules, one
+per instance.
+
+A second run with SYNTH_HIERARCHICAL=1, whose settings differ from make
+synth, reached ABC after 25 minutes, no sooner than the flat run. It then
+mapped the mr_tile_slot modules one by one at about 1.6 s each, with Yosys
+at 4.6 GB, and was stopped after 128 of the 512. It has no figures. The way
+forward is to synthesize mr_tile_slot once as a unit of its own and to time
+mr_tile_slots with the slot as a black box, so that ABC maps one slot
+instead of 512. This has not been tried.
+
+Before the request window was rebuilt, make synth of mr_ibuf did not finish
+in three tries, listed in the following table. The window of those
+revisions came to about 259,000 Yosys gates and flops before ABC, most of
+them in its 64 by 64 same-target and same-buffer matrices and its
+saturating target counts.
 
 ===========================  =============  ============  ============
 RTL                          Stopped after  Of it in ABC  Peak memory
@@ -114,30 +198,35 @@ Eight-packet window          88 min         70 min        2.3 GB
 With the ordered hold        61 min         54 min        not recorded
 ===========================  =============  ============  ============
 
-Before ABC, mr_ibuf_window alone comes to about 259,000 Yosys gates and
-flops. The pairwise route compares behind its 64 by 64 same-target and
-same-buffer matrices account for about 87,000 of them, and its saturating
-target counts for about 47,000. The window needs a smaller structure before
-mr_ibuf can be synthesized in reasonable time. mr_tile_slots was stopped
-once after 52 minutes and not run again.
-
 2 Layout
 ========
 
 2.1 Flow
 --------
 
-``make pnr`` takes each unit through the stock OpenROAD flow on ASAP7, from
-synthesis to a routed and filled block with parasitics extracted by OpenRCX.
-The size at which each unit is taken is given in the README.
-``scripts/pnr.sh`` runs the units one after another and chooses the size of
-each. A unit taken at TILE_DIM 2 gets MR_TILE_DIM in its Verilog defines and
-keeps its results in a flow variant of its own (td2). Slang turns interface,
-structure and array ports into plain ports, as in synthesis.
+``make pnr`` takes every unit through the stock OpenROAD flow on ASAP7, from
+synthesis to a routed and filled block with parasitics extracted by OpenRCX,
+all from one flow config (``syn/config.mk`` with ``syn/pnr.mk``) and the SDC
+of section 1.2. Slang turns the interface, structure and array ports of a
+unit into plain ports, as in synthesis. The size at which each unit is
+placed is listed in the following table.
 
-``syn/pnr.mk`` reads ``syn/config.mk`` and ``syn/mr_unit.sdc`` as they are
-and adds the settings that every unit shares for floorplan, placement and
-timing repair. They are listed in the following table.
+==================================  =================================  ==========================================
+Unit                                Size                               Reason
+==================================  =================================  ==========================================
+mr_vcsel, mr_adapt, mr_tx, mr_rx,   whole, TILE_DIM 8                  Fewer than 40,000 cells at full size
+mr_route, mr_cong
+mr_csr, mr_tile_slots, mr_col,      whole, TILE_DIM 2 (flow variant    Grow with TILE_DIM past 40,000 cells
+mr_tile_switch                      td2)
+mr_ibuf                             by parts at full size:             One port at every size, past 40,000 cells
+                                    mr_ibuf_room, mr_ibuf_dispatch,
+                                    mr_ibuf_free, mr_ibuf_route,
+                                    mr_ibuf_store, mr_ibuf_window
+mr_top                              synthesis only, TILE_DIM 2         Netlist tests (section 2.3)
+==================================  =================================  ==========================================
+
+``syn/pnr.mk`` adds the settings that every unit shares. They are listed in
+the following table.
 
 ======================  ========================================
 Setting                 Value
@@ -153,95 +242,185 @@ NUM_CORES               4, fewer with PNR_CORES
 ----------
 
 ``syn/pnr_check.tcl`` reads each routed block with its extracted parasitics
-at the slow (WC) and fast (BC) corners, with the clock propagated. A unit
-passes when every net with two or more connections is routed, the detailed
-router reports no DRC violation, check_setup reports nothing, and setup and
-hold slack are not negative at either corner. A flow that stops or a missing
-figure fails the unit.
+at the slow (WC) and fast (BC) corners, with the clock propagated, and
+writes its figures. ``scripts/pnr_report.sh`` then reads the reports of
+every unit in the make pnr list, prints the table of results and fails a
+unit on any of the following:
 
-``scripts/pnr_gate.sh`` then simulates the routed mr_tx netlist in Icarus
-Verilog with the cell models of the platform, with every flop started at X.
-The testbench (``syn/tb_pnr_tx.sv``) holds rst_n low for 8 cycles with the
-link down and the fabric flit unknown. At the end of reset and in every cycle
+- no result, or a result older than an RTL, model, flow or SDC source,
+- a missing report or figure,
+- a net with two or more connections that is not routed,
+- a DRC violation in the report or the last count of the detailed router,
+- a line from check_setup,
+- a negative setup or hold slack at WC or BC.
+
+``make pnr`` fails when any unit of the list fails, also when PNR_UNITS runs
+only some of them. The results of earlier runs therefore count only while
+their sources are unchanged.
+
+2.3 Netlist tests
+-----------------
+
+``scripts/pnr_gate.sh`` simulates the routed mr_tx netlist in Icarus Verilog
+with the cell models of the platform, with every flop started at X. The
+testbench (``syn/tb_pnr_tx.sv``) holds rst_n low for 8 cycles with the link
+down and the fabric flit unknown. At the end of reset and in every cycle
 after it, each control output must be known: out_valid, the out_cr fields,
 out.ready, crret.ready, the credit counters, port_up, the event and strobe
 outputs and the congestion metric. The link is then raised and one credit
-message is checked in each direction. The payload outputs (out_data, out_vc,
-out_head, out_tail, out_err and out_pool) come from a register without reset
-and are not checked.
+message is checked in each direction. The payload outputs (out_data,
+out_vc, out_head, out_tail, out_err and out_pool) come from a register
+without reset and are not checked.
 
-2.3 Results
+``make pnr-top`` (``scripts/pnr_top.sh``, also run by ``make pnr``)
+synthesizes mr_top at TILE_DIM 2 through the synthesis of the flow with the
+ASAP7 cells and the register file macros, and runs two tests on the
+netlist:
+
+- ``syn/tb_pnr_top.sv`` in Icarus Verilog, with the cell models and the
+  macro models of ``syn/models``. Every flop and RAM word starts at X and
+  rst_n is held low for 8 cycles. out_valid, out_cr_valid, link_reset, every
+  AXI4-Lite valid and ready and irq must be known at the end of reset and in
+  every cycle after it. The testbench then reads ID and BUILD, programs the
+  endpoint table in bank 1 and swaps to it, and brings every link up. It
+  sends one 3-flit packet from every input to every output, checks that
+  each arrives once and intact, and reads CNT_PKTS_OUT of every port.
+- top2-smoke of the C++ testbench, built on the netlist by
+  ``NETLIST=build/pnr/results/asap7/mr_top/td2/1_2_yosys.v bash dv/tb/build.sh 2``
+  into ``build/verif/td2_netlist``.
+
+Each step can be run alone with ``scripts/pnr_top.sh synth``, ``gate`` or
+``smoke``.
+
+2.4 Commands
+------------
+
+The layout commands are listed in the following table.
+
+=========================================  ===========================================================
+Command                                    Action
+=========================================  ===========================================================
+``make pnr``                               Every unit, the report of the whole list, the mr_tx gate
+                                           test and ``make pnr-top``
+``make pnr PNR_UNITS="mr_tx mr_ibuf"``     The units given, then the report and verdict of the whole
+                                           list
+``scripts/pnr_report.sh [UNIT...]``        Table and verdict from the reports on disk
+``make pnr-top``                           mr_top synthesis at TILE_DIM 2 and both netlist tests
+=========================================  ===========================================================
+
+2.5 Results
 -----------
 
-Setup slack is taken at WC and hold slack at BC, both against the 425 MHz
-clock. Cells and area count logic cells, buffers and macros, without fill,
-decap and tap cells. Time is the wall time of the flow, and memory the peak
-resident memory of its largest step, on the 8-core development machine
-shared with seven other jobs. mr_vcsel, mr_adapt, mr_tx and mr_rx ran with
-four threads, and mr_ibuf_room with two while the machine carried about 25
-runnable jobs. The results of the last run of each routed unit are listed in
-the following table.
+Setup slack is taken at WC and hold slack at BC unless the column says
+otherwise. Cells and area count logic cells, buffers and macros, without
+fill, decap and tap cells. Time is the wall time of the flow and memory the
+peak resident memory of its largest step, on the shared 8-core machine at a
+load average of 20 to 35. The runs with the clk_send boundary used two
+threads. They were made on revision 8b3d4de, and the RTL of these four
+units has not changed since. mr_adapt and mr_rx were routed with inputs timed from
+the ideal clock and have no result in ``scripts/pnr_report.sh``. The
+results of the last run of each routed unit, as printed by
+``scripts/pnr_report.sh``, are listed in the following table.
 
-============  =====  ======  ==========  ===========  ========  ===  ==========  ==========  ======  ========
-Unit          Size   Cells   Area (um2)  Utilization  Unrouted  DRC  Setup WC    Hold BC     Time    Peak
-                                                      nets           (ps)        (ps)                memory
-============  =====  ======  ==========  ===========  ========  ===  ==========  ==========  ======  ========
-mr_vcsel      full   1,003   103.4       47.9 %       0         0    924.3       35.9        10 min  1.6 GB
-mr_adapt      full   6,365   653.7       43.0 %       0         0    423.6       35.3        29 min  3.0 GB
-mr_tx         full   5,334   632.0       49.4 %       0         0    185.5       39.5        43 min  2.7 GB
-mr_rx         full   10,472  1,354.4     45.4 %       0         0    313.3       41.7        34 min  3.9 GB
-mr_ibuf_room  full   1,681   207.5       40.9 %       0         0    239.1       42.0        15 min  1.6 GB
-============  =====  ======  ==========  ===========  ========  ===  ==========  ==========  ======  ========
+================  ====  ============  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
+Unit              Size  SDC           Cells   Area (um2)  Utilization  Unrouted  DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time    Peak
+                                                                       nets           (ps)      (ps)     (ps)      (ps)             memory
+================  ====  ============  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
+mr_vcsel          full  clk_send      957     100.7       46.5 %       0         0    885.1     89.3     1,275.1   48.6     10 min  1.2 GB
+mr_tx             full  clk_send      4,810   607.3       45.6 %       0         0    137.9     41.2     275.7     30.3     37 min  1.9 GB
+mr_ibuf_room      full  clk_send      1,674   206.2       40.7 %       0         0    160.0     84.5     533.1     74.1     19 min  2.6 GB
+mr_ibuf_dispatch  full  clk_send      2,589   357.0       49.5 %       0         0    456.2     30.8     692.0     27.8     47 min  1.7 GB
+mr_adapt          full  ideal inputs  6,365   653.7       43.0 %       0         0    423.6     35.3                        29 min  3.0 GB
+mr_rx             full  ideal inputs  10,472  1,354.4     45.4 %       0         0    313.3     41.7                        34 min  3.9 GB
+================  ====  ============  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
 
-Every routed unit also had positive hold slack at WC and setup slack at BC.
-The slowest path of mr_tx runs from crret.port_up to out.ready, a crossing
-port whose output budget is half the period. That of mr_ibuf_room runs from
-refund_flits to room_next, through the unit with no flop. mr_vcsel was taken
-through the same flow and check by hand, before ``scripts/pnr.sh`` existed.
+mr_ibuf_dispatch (1,719 cells after synthesis) routes with the clk_send
+boundary. Hold repair at the clock tree found 242 endpoints below the 20 ps
+margin, nearly all bits of the flit register behind rd_data, at a worst
+slack of -0.3 ps, and inserted 242 buffers, which is why the unit ends at
+49.5 % utilization. With the ideal input edge the same step had found 356
+failing endpoints and stopped at the buffer limit of the resizer
+(RSZ-0060). The slowest path runs from link_valid to look_slot, through the
+unit with no flop, and the hold path with the least slack is a flop-to-flop
+path of the flit register.
 
-The routed mr_tx netlist passed the gate-level test in 43 cycles. A copy of
-the testbench with rst_n held high and the link up from the start failed it,
-with the credit counters, the event output and the metric unknown.
+mr_vcsel, mr_tx and mr_ibuf_room were routed both with the ideal input edge
+and with clk_send. The change is listed in the following table.
 
-2.4 Units not routed
+============  ==========================  ==========  ==========  =========  =========  ======  ========
+Unit          Slowest path                Setup WC    Setup WC    Hold BC    Hold BC    Cells   Cells
+                                          ideal (ps)  clk_send    ideal      clk_send   ideal   clk_send
+                                                      (ps)        (ps)       (ps)
+============  ==========================  ==========  ==========  =========  =========  ======  ========
+mr_vcsel      port_id to rtres.route      924.3       885.1       35.9       89.3       1,003   957
+mr_tx         crret.port_up to out.ready  185.5       137.9       39.5       41.2       5,334   4,810
+mr_ibuf_room  refund_flits to room_next   239.1       160.0       42.0       84.5       1,681   1,674
+============  ==========================  ==========  ==========  =========  =========  ======  ========
+
+The slowest path of each of these units starts at an input and lost up to
+the 70 ps of the source latency. Hold repair found no violation in mr_vcsel
+and mr_ibuf_room, and inserted 212 buffers in mr_tx, whose worst hold
+endpoint before repair was the out_cr_vc register (-21.3 ps). The hold
+buffers of the earlier runs were not counted, so the drop in cells is not
+attributed here. For mr_adapt and mr_rx, clk_send lowers the setup slack of
+input paths by up to 70 ps and raises their hold slack, and leaves paths
+from flop to flop and from flop to output as they are.
+
+The routed mr_tx netlist passed ``scripts/pnr_gate.sh`` in 43 cycles. The
+testbench first failed on a port width, because the fabric flit had grown to
+282 bits with the bank bit of the ordered hold, and its width was corrected.
+A copy of the testbench with rst_n held high and the link up from the start
+failed the test, with the credit counters, the event output and the metric
+unknown.
+
+2.6 Top-level netlist
+---------------------
+
+Synthesis of mr_top at TILE_DIM 2 (``scripts/pnr_top.sh synth``) was run
+with the request window before its rebuild and did not finish. Slang read
+the design in about 4 minutes and 0.8 GB, with a module of its own for every
+instance, so the four windows are synthesized separately. The Yosys of the
+flow ran for 34 minutes to the technology mapping of the coarse netlist,
+before ABC, and was then killed by the out-of-memory killer of the kernel at
+7.95 GB while the machine was shared with other jobs. Neither netlist test
+has been run on a synthesized top. The flow is set up for the rebuilt
+window, which has not been run through it.
+
+Both tests were tried on stand-ins for the netlist. ``syn/tb_pnr_top.sv``,
+built by Verilator on the RTL at TILE_DIM 2 with the macro models, ran 200
+cycles and reported one error, the expected "flops did not start unknown"
+of a two-state simulator. The register reads, the bank swap, the 16 packets
+and the counter reads passed, but the X checks need Icarus and the netlist.
+In Icarus against a port stub the testbench built and failed every known
+check, as it must on undriven outputs. The netlist variant of
+``dv/tb/build.sh``, given a Yosys netlist of mr_top at TILE_DIM 2 taken
+after process mapping and before technology mapping, verilated in 43
+minutes (2.5 GB) and built in 74 minutes in all (3.2 GB). top2-smoke passed
+on it with seed 1 in 1,538 cycles. Icarus did not finish compiling that
+netlist in 40 minutes (3.5 GB) and was stopped, so the gate-level run of the
+top may take far longer than that of mr_tx.
+
+2.7 Units not routed
 --------------------
 
-mr_route was run with two threads and stopped in detailed routing, so it has
-no result. Synthesis, floorplan, placement, clock tree and global routing
-took 21 minutes and gave 3,876 um2 at 42 % utilization with no routing
-overflow, and a setup slack of 365.7 ps and a hold slack of 34.0 ps at WC on
-estimated wires. The detailed router ended its first pass after 33 minutes
-with 2,806 violations at a peak of 5.2 GB, and was stopped 13 minutes into
-its second. A full run on the loaded machine therefore takes well over an
-hour.
+A layout of mr_route was made on a copy of the flow config with
+CORE_UTILIZATION 30 and MACRO_PLACE_HALO 6 6, against the 40 of
+``syn/pnr.mk`` and the 2 2 of ``syn/config.mk``. These settings are not
+committed. It reached detailed routing with no global routing overflow and
+7.6 % of the routing resources used, ended its first pass of detailed
+routing with about 3,000 violations, and was killed by the out-of-memory
+killer at 6.5 GB. A second run gave FIGURE_ROUTE_PNR. An earlier run at the
+shared settings, with inputs timed from the ideal clock, ended its first
+pass with 2,806 violations at 5.2 GB and was stopped in its second.
 
-mr_ibuf_dispatch (1,719 cells after synthesis) stopped in clock tree
-synthesis after 3 minutes. Hold repair found 356 failing endpoints, by up to
-58 ps, nearly all of them bits of the flit register that rd_data loads
-through one gate. It inserted 507 buffers and then reached the limit of the
-resizer on buffers (RSZ-0060), with 50 ps still failing. The minimum input
-delay of 60 ps is taken from the ideal clock, while the register is clocked
-through the clock tree of the unit itself. Inside mr_ibuf, rd_data comes from
-the flit RAM macros of mr_ibuf_store on the same tree, so the failure likely
-belongs to the boundary of the unit rather than to a path of mr_ibuf. It has
-not been resolved.
+The following units have no result, so make pnr fails:
 
-The following units have not been run:
-
-- mr_cong (36,880 cells after synthesis), which is expected to take longer
-  than mr_route,
-- mr_ibuf_free, mr_ibuf_route, mr_ibuf_store and mr_ibuf_window at full
-  size,
-- mr_csr, mr_tile_slots, mr_col and mr_tile_switch at TILE_DIM 2.
-
-make pnr therefore has no result for them and does not pass. A generic Yosys
-synthesis at TILE_DIM 2, without ABC or macros, gives about 2,300 flops for
-mr_csr, 3,200 for mr_tile_slots, 14,300 for mr_col and 15,300 for
-mr_tile_switch. For the last two that is about a quarter of the full-size
-count, and at full size they come to about 5.8 cells per flop. At TILE_DIM 2
-they are therefore likely to stay past 40,000 cells and may have to be split
-into their own units. The top level has not been taken through the flow at
-any size, and no top-level test has been run on the synthesized netlist.
+- mr_adapt and mr_rx with clk_send (mr_adapt was stopped in its first
+  detailed routing pass after 31 minutes, with 2,263 violations left),
+- mr_route and mr_cong,
+- mr_ibuf_free, mr_ibuf_route, mr_ibuf_store and mr_ibuf_window,
+- mr_csr, mr_tile_slots, mr_col and mr_tile_switch at TILE_DIM 2,
+- mr_top and its two netlist tests.
 
 3 Testbench build
 =================
@@ -291,9 +470,10 @@ way.
 -------------------
 
 The full-size build needs far more memory than the earlier flow, most of it
-in the verilation of mr_top, which the window of eight packets per VC and
-its 64 by 64 entry matrices enlarged. It still fits in 24 GB, but not beside
-other large jobs. The Verilator step therefore runs as its own entry of
+in the verilation of mr_top. The builds of section 4 were made with the
+request window before its rebuild, whose 64 by 64 entry matrices enlarged
+that step, and the full-size build has not been measured with the rebuilt
+window. It fits in 24 GB, but not beside other large jobs. The Verilator step therefore runs as its own entry of
 ``dv/tests_full.txt`` (verilate-td8, ``BUILD_STEP=verilate``), marked alone.
 The compile step (build-td8) reuses its output and overlaps the TILE_DIM 4
 build. Both run with ``make test-full`` and not in CI. When the full-size
