@@ -311,16 +311,18 @@ Command                                    Action
 2.5 Results
 -----------
 
-Setup slack is taken at WC and hold slack at BC unless the column says
-otherwise. Cells and area count logic cells, buffers and macros, without
-fill, decap and tap cells. Time is the wall time of the flow and memory the
-peak resident memory of its largest step, on the shared 8-core machine at a
-load average of 20 to 35. The runs with the clk_send boundary used two
-threads. They were made on revision 8b3d4de, and the RTL of these four
-units has not changed since. mr_adapt and mr_rx were routed with inputs timed from
-the ideal clock and have no result in ``scripts/pnr_report.sh``. The
-results of the last run of each routed unit, as printed by
-``scripts/pnr_report.sh``, are listed in the following table.
+The results of the last run of each routed unit are listed in the following
+table. The four units with the clk_send boundary are given as printed by
+``scripts/pnr_report.sh``. mr_adapt and mr_rx were routed with inputs timed
+from the ideal clock and have no result there. Setup slack is taken at WC
+and hold slack at BC unless the column says otherwise. Cells and area count
+logic cells, buffers and macros, without fill, decap and tap cells. Time is
+the wall time of the flow and memory the peak resident memory of its largest
+step, on the shared 8-core machine at a load average of 20 to 35. The runs
+with the clk_send boundary used two threads. They were made on revision
+8b3d4de, and the RTL of these four units has not changed since. The age
+check of section 2.2 covers every RTL source, so their results are out of
+date against the rebuilt window and must be run again to count for make pnr.
 
 ================  ====  ============  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
 Unit              Size  SDC           Cells   Area (um2)  Utilization  Unrouted  DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time    Peak

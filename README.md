@@ -99,9 +99,9 @@ Every item below is open.
 | Item | Reason |
 |---|---|
 | Uniform throughput falls with a low GNT_CAP | Software that sets GNT_CAP below about 40 gives up throughput, as make perf-uniform showed at the reset value of the first plan (the Verification document, section 3). |
-| mr_ibuf misses 425 MHz by 414 ps | Every failing endpoint lies behind the dispatch choice of the request window, from the choice per row buffer and input VC through the slot multiplexer to the read addresses of the buffer RAMs (the Implementation document, section 1.4). |
+| mr_ibuf misses 425 MHz by 414 ps | Every failing endpoint lies behind the dispatch choice of the request window, from the choice per row buffer and input VC through the slot multiplexer to the read addresses of the flit, sideband and link RAMs (the Implementation document, section 1.4). |
 | Request window over its cell budget | The window comes to 93,779 cells before ABC against its budget of 50,000, most of them in its target counts and ranks and its dispatch choice (the Implementation document, section 1.4). |
-| mr_tile_slots not synthesized | Its synthesis was killed by the out-of-memory killer after 41 minutes at a Yosys peak of 7.16 GB, with its 512 slot modules flattened into one netlist, and a hierarchical run was not taken to the end. The core area estimate leaves it out (the Implementation document, section 1.5). |
+| mr_tile_slots not synthesized | scripts/synth.sh mr_tile_slots was stopped by the out-of-memory killer after 41 minutes at a Yosys peak of 7.16 GB, because its 512 slot modules are flattened into one netlist, and a hierarchical run was stopped before the end. The core area estimate leaves it out (the Implementation document, section 1.5). |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8, so there only slang reads the whole top (the Verification document, section 8). |
 | Order check skips moved packets | The scoreboard cannot tell a packet moved to its alternate from one routed Valiant at its head, so the order of a pair in which either packet leaves on a Valiant-only route is not checked. Ordered packets are always checked (the Interface Specification, section 10). |
 | Age arbiter wait bound is 2 (N - 1) grants | A requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds only once the waiting age has saturated (the Microarchitecture document, section 10.1). |
@@ -112,7 +112,7 @@ Every item below is open.
 | Hierarchical block ports | Verilator 5.052 copies some unpacked array ports of a hierarchical block at the wrong word offset without a warning, so mr_col_load stays flat and build.sh stops on the fault (the Implementation document, section 3.2). |
 | Directed tests outside CI | top4-directed runs with make test-full and top8-directed is run by hand, as both exceed their time targets because the error log sets their pace (the Verification document, section 2.3). |
 | Denial stops under a held output | top2-window-deny fails and is kept as a known failure. With one output held at zero credits, unordered packets that have an alternate stop being denied, against the denial after REROUTE_TIMEOUT of the Interface Specification, section 5.6 (the Verification document, section 2.1). |
-| Layout incomplete | mr_vcsel, mr_tx, mr_ibuf_room and mr_ibuf_dispatch are routed with the current boundary timing, and mr_adapt and mr_rx only with inputs timed from the ideal clock. The other units have not been run, and the mr_top netlist flow is set up but its synthesis did not finish, so make pnr does not pass (the Implementation document, sections 2.5 to 2.7). |
+| Layout incomplete | mr_vcsel, mr_tx, mr_ibuf_room and mr_ibuf_dispatch are routed with the current boundary timing, on the RTL before the rebuilt window, and mr_adapt and mr_rx only with inputs timed from the ideal clock. The other units have not been run, and the mr_top netlist flow is set up but its synthesis did not finish, so make pnr does not pass (the Implementation document, sections 2.5 to 2.7). |
 
 ## Build and test
 
