@@ -93,10 +93,11 @@ request window. mr_tile_slots did not finish (section 1.5). Every run used
 15 to 47, so the wall times are long against the CPU times.
 
 These runs were made before the inputs were timed from clk_send, with every
-input delay counted from the ideal clk. Under the SDC of section 1.2 each
-path that starts at an input loses 70 ps of setup slack. Every positive
-slack in the table is above 70 ps, but make synth has not been run again
-with the current SDC.
+input delay counted from the ideal clk. Their netlists were then timed again
+by ``syn/sta.tcl`` with the SDC of section 1.2, without a new synthesis, and
+both figures are given. The mr_ibuf netlist of that second timing is the one
+of the table, taken before the move of a packet held back by its target
+count (the Microarchitecture document, section 3.5) was added to the window.
 
 The results are listed in the following table. Area includes the macros.
 Setup and hold slack are taken at WC with an ideal clock. Time is the wall
@@ -119,6 +120,24 @@ mr_tx           3,974    536.2       470     0       227.0     66.9     credit.c
 mr_csr          195,440  24,605.9    24,444  0       666.0     72.2     rst_n to s_axi_bvalid                          28 min 11 s  1.41
 mr_cong         37,032   3,101.9     1,142   0       515.4     66.9     cong[3].metric[6] to col_field_q[18]           58 s         0.43
 ==============  =======  ==========  ======  ======  ========  =======  =============================================  ===========  ======
+
+The same netlists timed with inputs from clk_send gave the slacks listed in
+the following table, with the same worst paths.
+
+==============  ==================  =================
+Unit            Setup WC (ps)       Hold WC (ps)
+==============  ==================  =================
+mr_rx           482.6               91.9
+mr_route        391.0               74.9
+mr_adapt        582.4               73.8
+mr_vcsel        1,003.2             91.9
+mr_ibuf         -414.2              68.1
+mr_tile_switch  1,021.2             91.9
+mr_col          26.3                91.9
+mr_tx           157.0               91.9
+mr_csr          596.0               91.9
+mr_cong         445.4               100.2
+==============  ==================  =================
 
 mr_ibuf misses 425 MHz by 414.2 ps, with a total negative slack of
 -19,905 ps. Every failing endpoint lies behind the dispatch choice of the
