@@ -645,9 +645,12 @@ M44    mr_ibuf_window  unit-ibuf         Killed
 7 Formal proofs
 ===============
 
-``make formal`` runs the four SymbiYosys proofs of ``formal/proofs.txt``
-(arb-order, arb-wait, tx-credit and ibuf-free) and a cover of each, and is
-the formal entry of the test list with a limit of 900 s. Their properties,
+``make formal`` runs the six SymbiYosys proofs of ``formal/proofs.txt``
+(arb-order, arb-wait, tile-switch, tile-lanes, tx-credit and ibuf-free) and a
+cover of each, and is the formal entry of the test list with a limit of
+2400 s. It starts first, because the tile-lanes proof and its cover run on
+one core each (239 s and 435 s in a loaded run of the list, which passed
+ten of the twelve lines before the earlier limit of 900 s stopped it). Their properties,
 sizes, engines and assumptions, and what is not proved, are given in the
 Microarchitecture document, section 10.
 
