@@ -143,6 +143,7 @@ following table, in the order in which they start.
 ====================  ==================================  ======  ===============
 Group                 Entries                             Limit   Waits for
 ====================  ==================================  ======  ===============
+Formal proofs         formal                              2400 s
 Unit testbenches      unit-tile, unit-ibuf, unit-col,     2400 s
                       unit-rx, unit-csr
 Mutant check          mutants                             6000 s  unit-tile,
@@ -153,7 +154,6 @@ Testbench build       build-td2                           1800 s
 Coverage              coverage                            5400 s  the five unit
                                                                   entries
 Lint and elaboration  lint, elab                          3600 s
-Formal proofs         formal                              900 s
 Reference model       tb-model                            300 s
 TILE_DIM 2            39 top-level tests                  600 s   build-td2
                                                                   (needs)
