@@ -453,3 +453,75 @@ the text of the specification now states each rule.
        credits and a drop stream at link rate needs the link to deliver
        only undeliverable packets. Section 3.4 states the wait.
      - Not covered by a test
+
+5 Review of the move without a request
+======================================
+
+The move of a packet that its target count holds back for REROUTE_TIMEOUT
+cycles (the miri-rtr Microarchitecture, section 3.5) was reviewed against the
+requirements from the added text alone, after its RTL was written. The
+findings are listed in the following table. For M1, M2, M4 and M6 the RTL
+was then read against the failing case, and it already does what the fix
+asks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - The count falls after the wait has expired and before the alternate
+       is read, so the packet requests its old target and also moves.
+     - critical
+     - None needed. The move is decided in the cycle the wait expires while
+       the count still holds the packet back, and from the next cycle the
+       packet waits for its alternate and may not request.
+     - The two move assertions of mr_ibuf_deny_chk, unit-ibuf move phase,
+       top2-window-deny
+   * - M2
+     - The wait before a request carries over into the wait after it, so
+       the request is cancelled early.
+     - critical
+     - None needed. The wait restarts when the packet requests and in every
+       cycle the count does not hold it back.
+     - unit-ibuf denial phases (a cancel leaves at least REROUTE_TIMEOUT
+       cycles after its request, mr_ibuf_deny_chk)
+   * - M3
+     - At the source switch the alternate can name the same output and
+       output VC as the minimal route, so a move changes nothing, uses up
+       the alternate and leaves the packet on the starved output.
+     - major
+     - Not fixed. mr_adapt should treat such an alternate as none. Listed
+       in the known issues.
+     - Not covered by a test
+   * - M4
+     - REROUTE_TIMEOUT of 0 wraps the wait.
+     - minor
+     - None needed. A timeout of 0 turns denial and the move off.
+     - unit-ibuf phases with REROUTE_TIMEOUT 0, which fail on any cancel
+   * - M5
+     - The order of moves waiting for the descriptor RAM is not given, so a
+       held-back move could wait behind a stream of denials.
+     - minor
+     - Moves are read one per cycle, lowest tag first, and every waiting
+       move is served before a new one of a lower tag can arrive only when
+       denials keep coming. Not bounded in the text.
+     - Not covered by a test
+   * - M6
+     - The reset and clear of the wait and move state are not given.
+     - minor
+     - None needed in the RTL. The wait, its expiry and the moves reset to
+       zero and restart when an entry is written.
+     - unit-ibuf reset phase, top2-core-reset
+   * - M7
+     - The closing claim of the rule is too broad. Eight packets of one VC
+       that are never denied fill its window, and a later packet of that VC
+       is not in the window and cannot be moved.
+     - minor
+     - The claim holds for packets in the window only. The wait outside the
+       window is that of review O3.
+     - top2-hold-window (the wait behind a full window)

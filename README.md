@@ -104,6 +104,7 @@ Every item below is open.
 | mr_tile_slots not synthesized | scripts/synth.sh mr_tile_slots was stopped by the out-of-memory killer after 41 minutes at a Yosys peak of 7.16 GB, because its 512 slot modules are flattened into one netlist, and a hierarchical run was stopped before the end. The core area estimate leaves it out (the Implementation document, section 1.5). |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8, so there only slang reads the whole top (the Verification document, section 8). |
 | Order check skips moved packets | The scoreboard cannot tell a packet moved to its alternate from one routed Valiant at its head, so the order of a pair in which either packet leaves on a Valiant-only route is not checked. Ordered packets are always checked (the Interface Specification, section 10). |
+| Alternate equal to the minimal target | At the source switch the Valiant alternate can name the same output and output VC as the minimal route, so a denial or a move leaves the packet on the starved output with no alternate left. mr_adapt does not yet treat such an alternate as none (the Design Review, section 5, M3). |
 | Age arbiter wait bound is 2 (N - 1) grants | A requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds only once the waiting age has saturated (the Microarchitecture document, section 10.1). |
 | Tile wait bound only at TILE_DIM 2 and only while eligible | The switch and lane bounds are proved at TILE_DIM 2 with 2-bit ages and are only simulated at 4 and 8. The switch bound holds while the head stays eligible: a head whose column room reaches its length only in the cycle another pick starts can be passed at every start, so a long packet behind a stream of short ones on one output and class has no proved bound (the Microarchitecture document, section 10.3). |
 | One mutant waived | M24 would need the route pipeline and mr_ibuf in one proof (the Verification document, section 6). |
