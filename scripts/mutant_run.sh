@@ -128,7 +128,7 @@ fi
 # The build check above elaborates the mutated module alone, so a failure
 # of the test's own build is looked for here and counted as no kill.
 # Verilator's compile errors carry a column, its assertion messages do not.
-if ((rc != 0)) && grep -qE '%Error(-[A-Z0-9_]+)?: [^ ]+\.s?v:[0-9]+:[0-9]+:|error: |FAIL .*build' "$copy.test.log"; then
+if ((rc != 0)) && grep -qE '%Error(-[A-Z0-9_]+)?: [^ ]+\.s?v:[0-9]+:[0-9]+:|[^ ]+:[0-9]+:[0-9]+: (fatal )?error: |FAIL .* build( |$)' "$copy.test.log"; then
   echo "mutant $id: test $test did not build ($copy.test.log, no kill)"
   exit 2
 fi
