@@ -468,6 +468,15 @@ row buffer, the entry after the last one sent goes first. A row buffer whose
 reservation lands in this cycle offers nothing (section 3.1.1). A packet that
 ends short refunds its unused room (section 2.3).
 
+The candidate of each row buffer is computed one cycle ahead and registered
+(ready_q), so the read address of the RAMs depends only on registers, the
+round-robin and the slot multiplexer. The candidates are taken against the
+room that the counters will hold in the cycle of the choice. A grant is
+therefore seen by the dispatch choice in the second cycle after it arrives,
+and in the cycle between, it holds back every younger candidate of its input
+VC and row buffer (behind_q). The row buffer of a packet that leaves is busy
+in the next cycle, which masks its stale candidate.
+
 A drop holds the read path for one cycle per stored flit, as a sent packet
 does. Drops go first, so a granted packet waits behind a backlog of drops
 for as long as it lasts.

@@ -383,6 +383,7 @@ module mr_ibuf_window
   // Dispatch choice and fast start
   // --------------------------------------------------------------------------
   entry_vec_t                 granted_live;
+  entry_vec_t                 granted_new;
   entry_vec_t                 drop_cand;
   logic                       sel_drop;
   logic       [ TAG_BITS-1:0] sel_entry;
@@ -398,27 +399,29 @@ module mr_ibuf_window
   end
 
   mr_ibuf_window_send u_send (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .entry_class (entry_class),
-      .entry_buf   (entry_buf),
-      .room_fit    (room_fit_q),
-      .drop_cand   (drop_cand),
-      .granted_live(granted_live),
-      .older       (older_q),
-      .gnt_valid   (gnt_valid),
-      .gnt         (gnt),
-      .queue_space (queue_space),
-      .engine_idle (engine_idle),
-      .queue_empty (queue_empty),
-      .busy_valid  (busy_valid),
-      .busy_buf    (busy_buf),
-      .sel_drop    (sel_drop),
-      .sel_push    (sel_push),
-      .sel_entry   (sel_entry),
-      .fast_valid  (fast_valid),
-      .fast_entry  (fast_entry),
-      .fast_col    (fast_col)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .entry_class  (entry_class),
+      .entry_buf    (entry_buf),
+      .room_fit     (room_fit_q),
+      .room_fit_next(room_fit_d),
+      .drop_cand    (drop_cand),
+      .granted_live (granted_live),
+      .granted_new  (granted_new),
+      .older        (older_q),
+      .gnt_valid    (gnt_valid),
+      .gnt          (gnt),
+      .queue_space  (queue_space),
+      .engine_idle  (engine_idle),
+      .queue_empty  (queue_empty),
+      .busy_valid   (busy_valid),
+      .busy_buf     (busy_buf),
+      .sel_drop     (sel_drop),
+      .sel_push     (sel_push),
+      .sel_entry    (sel_entry),
+      .fast_valid   (fast_valid),
+      .fast_entry   (fast_entry),
+      .fast_col     (fast_col)
   );
 
   // Outputs
@@ -478,10 +481,11 @@ module mr_ibuf_window
   entry_vec_t fast_hit;
 
   always_comb begin
-    fast_hit   = fast_valid ? onehot(fast_entry) : '0;
-    leave      = (sel_push ? onehot(sel_entry) : '0) | fast_hit;
-    grant_take = grant_hit & ~fast_hit;
-    on_bus     = bus_request ? onehot(req.tag) : '0;
+    fast_hit    = fast_valid ? onehot(fast_entry) : '0;
+    leave       = (sel_push ? onehot(sel_entry) : '0) | fast_hit;
+    grant_take  = grant_hit & ~fast_hit;
+    granted_new = grant_take & ~grant_drop;
+    on_bus      = bus_request ? onehot(req.tag) : '0;
   end
 
   always_ff @(posedge clk) begin

@@ -17,8 +17,10 @@ module mr_ibuf_window_send
     input logic [NUM_ENTRIES-1:0]                entry_class,
     input logic [NUM_ENTRIES-1:0][ BUF_BITS-1:0] entry_buf,
     input logic [NUM_ENTRIES-1:0]                room_fit,
+    input logic [NUM_ENTRIES-1:0]                room_fit_next,
     input logic [NUM_ENTRIES-1:0]                drop_cand,
     input logic [NUM_ENTRIES-1:0]                granted_live,
+    input logic [NUM_ENTRIES-1:0]                granted_new,
     input logic [    NUM_VCS-1:0][NUM_PAIRS-1:0] older,
 
     // grants, per tile column
@@ -80,26 +82,45 @@ module mr_ibuf_window_send
   // Within an input VC the granted packets of one row buffer leave in the
   // order they entered. Across VCs each row buffer serves the VCs in turn,
   // and the VC whose turn it is holds the buffer until its packet fits.
+  // The candidates are registered one cycle ahead, against the room that the
+  // counters hold in the next cycle, to keep the route compares off the RAM
+  // read address. A grant taken in this cycle is seen one cycle later, and it
+  // holds back a younger candidate of its VC and row buffer meanwhile. The row
+  // buffer of a packet that leaves now is busy in the next cycle, which
+  // covers the stale candidates of that buffer.
   logic [NUM_ENTRIES-1:0]               first;
   logic [NUM_ENTRIES-1:0][NUM_BUFS-1:0] buf_hot;
   logic [   NUM_BUFS-1:0][ NUM_VCS-1:0] buf_vcs;
   logic [    NUM_VCS-1:0][NUM_BUFS-1:0] vc_turn;
-  logic [    VC_BITS-1:0]               turn_q  [NUM_BUFS];
+  logic [    VC_BITS-1:0]               turn_q   [NUM_BUFS];
+  logic [NUM_ENTRIES-1:0]               ready_d;
+  logic [NUM_ENTRIES-1:0]               ready_q;
+  logic [NUM_ENTRIES-1:0]               behind_d;
+  logic [NUM_ENTRIES-1:0]               behind_q;
   logic [NUM_ENTRIES-1:0]               ready;
 
   always_comb begin
-    first = granted_live;
+    first    = granted_live;
+    behind_d = '0;
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int low = 0; low < WINDOW_K; low++) begin
         for (int high = low + 1; high < WINDOW_K; high++) begin
-          logic both;
-          both = granted_live[v*WINDOW_K+low] && granted_live[v*WINDOW_K+high]
-                 && (entry_buf[v*WINDOW_K+low] == entry_buf[v*WINDOW_K+high]);
-          if (both && place_before(older[v], low, high)) begin
-            first[v*WINDOW_K+high] = 1'b0;
+          logic same;
+          logic low_first;
+          same = entry_buf[v*WINDOW_K+low] == entry_buf[v*WINDOW_K+high];
+          low_first = place_before(older[v], low, high);
+          if (same && granted_live[v*WINDOW_K+low] && granted_live[v*WINDOW_K+high]) begin
+            if (low_first) begin
+              first[v*WINDOW_K+high] = 1'b0;
+            end else begin
+              first[v*WINDOW_K+low] = 1'b0;
+            end
           end
-          if (both && !place_before(older[v], low, high)) begin
-            first[v*WINDOW_K+low] = 1'b0;
+          if (same && granted_new[v*WINDOW_K+low] && low_first) begin
+            behind_d[v*WINDOW_K+high] = 1'b1;
+          end
+          if (same && granted_new[v*WINDOW_K+high] && !low_first) begin
+            behind_d[v*WINDOW_K+low] = 1'b1;
           end
         end
       end
@@ -129,8 +150,19 @@ module mr_ibuf_window_send
     end
 
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      ready[e] = first[e] && ((vc_turn[e/WINDOW_K] & buf_hot[e]) != '0) && room_fit[e]
+      ready_d[e] = first[e] && ((vc_turn[e/WINDOW_K] & buf_hot[e]) != '0) && room_fit_next[e];
+      ready[e] = ready_q[e] && granted_live[e] && !behind_q[e]
                  && !(busy_valid && (busy_buf == entry_buf[e]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q  <= '0;
+      behind_q <= '0;
+    end else begin
+      ready_q  <= ready_d;
+      behind_q <= behind_d;
     end
   end
 
