@@ -475,7 +475,9 @@ room that the counters will hold in the cycle of the choice. A grant is
 therefore seen by the dispatch choice in the second cycle after it arrives,
 and in the cycle between, it holds back every younger candidate of its input
 VC and row buffer (behind_q). The row buffer of a packet that leaves is busy
-in the next cycle, which masks its stale candidate.
+in the next cycle, which masks its stale candidate. A packet granted in cycle
+g that does not take the fast start below is chosen in cycle g + 2 at the
+earliest, and its head is on the row bus in cycle g + 4 at the earliest.
 
 A drop holds the read path for one cycle per stored flit, as a sent packet
 does. Drops go first, so a granted packet waits behind a backlog of drops

@@ -327,7 +327,7 @@ were printed by the unit tests named in the last column.
 | mr_ibuf row bus rate, two VCs backlogged, 1 to 9 flits | 0.95 flit per cycle | 1.00 | unit-ibuf |
 | mr_ibuf row bus rate, one VC backlogged, 1 to 9 flits | 0.95 flit per cycle | 1.00 | unit-ibuf |
 | mr_ibuf one flow under the lane timing, 1-flit packets, one class and both classes | 0.5 flit per cycle | 0.503 and 0.904 | unit-ibuf |
-| mr_ibuf one flow under the lane timing, 2 to 9 flits, lowest of one class and both classes | 0.9 flit per cycle | 0.989 | unit-ibuf |
+| mr_ibuf one flow under the lane timing, 2 to 9 flits, lowest of one class and both classes | 0.9 flit per cycle | 0.988 | unit-ibuf |
 | mr_ibuf intake to row bus, read engine waiting | 4 cycles (budget) | 4 cycles | unit-ibuf |
 | mr_ibuf row buffer room return to head on the row bus | 3 cycles (budget) | 3 cycles | unit-ibuf |
 | mr_col lane to grant | 2 cycles (budget) | 2 cycles | unit-col |
