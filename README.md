@@ -522,7 +522,7 @@ The results of the last run are listed below. Area includes the macros.
 | mr_route | 12,844 | 3,761.8 | 1,523 | 8 | 461.0 | cfg.group_count[4] to scaled_q[7] |
 | mr_adapt | 5,777 | 607.0 | 202 | 0 | 695.3 | cand.valiant_port[6] to cost_valiant_q[8] |
 | mr_vcsel | 780 | 88.5 | 47 | 0 | 1,073.2 | sel.port[0] to rtres.route[10] |
-| mr_ibuf | 120,344 | 22,843.5 | 8,368 | 32 | -414.2 | u_window.route_q to u_store.u_side.rd_data[2] (dispatch choice to the sideband read) |
+| mr_ibuf | 120,468 | 22,975.6 | 8,496 | 32 | 179.6 | cfg.active_bank to u_window.req[15] |
 | mr_tile_slots | 230,015 | 30,356.8 | 25,344 | 0 | 788.3 | cgnt[83] to gnt_q[0][33] |
 | mr_tile_switch | 360,262 | 49,773.4 | 61,816 | 0 | 1,067.9 | col_id[0] to g_in[4].g_cls[0].u_buf.mem[5][100] |
 | mr_col | 320,996 | 43,668.0 | 55,310 | 0 | 45.4 | credit.cnt_res[0] to credit.charge_pool |
@@ -549,7 +549,7 @@ and in dv/known_failures.txt.
 | Item | Reason |
 |---|---|
 | Uniform throughput at the old grant cap | With GNT_CAP at 27, the reset value of the first plan, make perf-uniform accepted 0.842 of port capacity against 0.90 (an earlier revision, seed 1). The reset value is now 54 (doc/architecture.rst section 3.2), which gives 0.925. Software that lowers GNT_CAP below about 40 gives up throughput. |
-| Synthesis figures from several revisions, mr_ibuf misses 425 MHz | mr_rx, mr_route, mr_adapt, mr_vcsel, mr_tx and mr_cong were synthesized on the RTL of this release before the ordered hold across a bank swap, with register arrays read as flops. The hold changes all six a little, and they have not been synthesized since. mr_tile_switch was synthesized on this release's RTL before that setting, mr_col after the allocator's stage split and mr_csr at the start of this release. mr_tile_slots was synthesized (+788.3 ps, cgnt[83] to gnt_q[0][33]) before the denial changes of the previous release. Before the window was rebuilt, make synth of mr_ibuf did not finish in three tries (stopped after 56, 88 and 61 minutes, most of it in ABC). With the rebuilt window, scripts/synth.sh mr_ibuf finished in 56 minutes on the loaded machine (3,348 s for the unit) with a setup slack of -414.2 ps at WC. Every failing endpoint lies behind the dispatch choice of the window: the choice per row buffer and input VC, the round-robin over the ready entries, the slot multiplexer and the read address of the flit, sideband and link RAMs (u_store.u_side.rd_data, u_dispatch.release_slot, macro raddr_in), with a total negative slack of 19,905 ps. The fix, not yet made, is to register the candidate of each row buffer one cycle ahead, as the earlier send_ready_q did, and to check the single-flow and drain figures of unit-ibuf with it. mr_tile_slots was stopped after 52 minutes once and not run again, so the core area above is not that of this release. Before ABC, the window before the rebuild came to about 259,000 Yosys gates and flops, most of them in its 64 by 64 same-target and same-buffer matrices and its saturating target counts. The window is now kept per input VC with target counts, ranks and turns per row buffer (doc/architecture.rst section 3.1). Read with `yosys -p 'read_slang ...; hierarchy -top mr_ibuf_window; synth -noabc -flatten; stat'` it comes to 93,779 cells and 5,400 flops, against a budget of 50,000 cells and 6,000 flops. Of the cells, the target counts and ranks take about 23,000, the dispatch choice about 16,000 and the request and cancel choice about 4,400, and the entry registers with their updates, compares and output multiplexers the rest. |
+| Synthesis figures from several revisions, mr_ibuf window over its cell budget | mr_rx, mr_route, mr_adapt, mr_vcsel, mr_tx and mr_cong were synthesized on the RTL of this release before the ordered hold across a bank swap, with register arrays read as flops. The hold changes all six a little, and they have not been synthesized since. mr_tile_switch was synthesized on this release's RTL before that setting, mr_col after the allocator's stage split and mr_csr at the start of this release. mr_tile_slots was synthesized (+788.3 ps, cgnt[83] to gnt_q[0][33]) before the denial changes of the previous release. Before the window was rebuilt, make synth of mr_ibuf did not finish in three tries (stopped after 56, 88 and 61 minutes, most of it in ABC). With the rebuilt window, scripts/synth.sh mr_ibuf first finished with a setup slack of -414.2 ps at WC (total -19,905 ps), with every failing endpoint behind the dispatch choice of the window and the read address of the flit, sideband and link RAMs. The candidate of each row buffer is now registered one cycle ahead (doc/architecture.rst section 3.4). With that change, `MAKEFLAGS=NUM_CORES=2 scripts/synth.sh mr_ibuf` finished in 25 minutes (1,501 s for the unit) with a setup slack of +179.6 ps, no negative total slack and a hold slack of +42.6 ps at WC. mr_tile_slots was stopped after 52 minutes once and not run again, so the core area above is not that of this release. Before ABC, the window before the rebuild came to about 259,000 Yosys gates and flops, most of them in its 64 by 64 same-target and same-buffer matrices and its saturating target counts. The window is now kept per input VC with target counts, ranks and turns per row buffer (doc/architecture.rst section 3.1). Read with `yosys -p 'read_slang ...; hierarchy -top mr_ibuf_window; synth -noabc -flatten; stat'` it came to 93,779 cells and 5,400 flops before the registered candidates and comes to 95,507 cells and 5,528 flops with them, against a budget of 50,000 cells and 6,000 flops. Of the cells, the target counts and ranks take about 23,000, the dispatch choice about 16,000 and the request and cancel choice about 4,400, and the entry registers with their updates, compares and output multiplexers the rest. |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8. The whole top is linted by Verilator at TILE_DIM 2 and 4 and by slang at 2, 4 and 8, and elaborated by Yosys at 2. Every unit is linted and elaborated alone at 8. |
 | Order check skips moved packets | A packet that moves to its alternate route may leave after younger packets of its input VC (doc/interface.rst section 10). The scoreboard cannot tell a moved packet from one routed Valiant at its head, so it does not check the order of a pair in which either packet leaves on a route that only Valiant allows. Ordered packets are always checked. |
 | Age arbiter wait bound is 2 (N - 1) grants | From the start of a wait, a requester of mr_age_arb can see 2 (N - 1) grants to others, not N - 1, because a requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds once the waiting age has saturated. Both are proved at N 4. |
