@@ -127,12 +127,10 @@ mr_csr rows come up.
 A failing test that stays in a list is named in ``dv/known_failures.txt``
 with its reason. It is reported as known-fail and does not fail the run, and
 a listed test that passes is reported as removable. An entry of the file
-without a reason fails the run. The file holds one test in this release,
-top2-window-deny. With one output held at zero credits, unordered packets
-that have an alternate stop being denied after some hundreds of cycles and
-wait over 1,600 cycles, and most of them leave minimally once the credits
-return. The Interface Specification, section 5.6, asks for a denial after
-REROUTE_TIMEOUT.
+without a reason fails the run. The file holds no test in this release.
+top2-window-deny was listed while packets held back by four requests that
+are never denied could not be moved, and it passes on seeds 1 to 3 since the
+move without a request (the Microarchitecture document, section 3.5).
 
 2.2 Entries
 -----------
@@ -689,7 +687,8 @@ lost and taken from the counters.
 The following were not run in this release:
 
 - ``make test-full`` as a whole on the present list,
-- the requirement figures of the README on the RTL with the ordered hold,
+- the requirement figures of the README on the RTL with the rebuilt request
+  window, and the full-size build of that RTL,
 - top8-directed on the RTL with the ordered hold, and any other full-size
   test outside the perf targets,
-- a proof of the wait bound at the level of a tile.
+- a proof of the tile wait bounds above TILE_DIM 2.

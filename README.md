@@ -73,10 +73,10 @@ one 425 MHz clock and is configured over a 32-bit AXI4-Lite port.
 ## Measured results
 
 The requirement figures below were measured with seed 1 and GNT_CAP at its
-reset value of 54 on the full-size model (TILE_DIM 8) of this release, built
-before the ordered hold across a bank swap was added. None of these tests
-swaps a bank, and with the hold the zero-load latency at TILE_DIM 2 stayed at
-20 cycles.
+reset value of 54 on a full-size model (TILE_DIM 8) built before the ordered
+hold across a bank swap was added and before the request window was rebuilt
+per input VC. They have not been measured again on the RTL of this release
+(see the known issues).
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -88,6 +88,14 @@ swaps a bank, and with the hold the zero-load latency at TILE_DIM 2 stayed at
 | Every port idle, packets nonminimal | at most 2 % | 0.00 % (0 of 4,001) | make perf-adaptive |
 | Free list, tile arbiter and credit counter proofs | proved at small sizes | 6 of 6 proved unbounded (the tile switch and lanes at TILE_DIM 2 with 2-bit ages), covers reached | make formal |
 
+On the RTL of this release the same tests at TILE_DIM 2 (4 ports, seed 1,
+`bash dv/tb/run.sh 2 TEST 1` with TEST one of perf-latency, perf-uniform,
+perf-hotspot and perf-adaptive) gave a zero-load latency of 20 cycles, an
+accepted throughput of 0.955, a longest hot-spot head wait of 29 cycles with
+3 senders, 100.0 % nonminimal (182 of 182) with the global port held and
+0.00 % (0 of 1,000) idle. These reduced sizes do not stand for the full-size
+requirement.
+
 The unit latency and rate budgets, coverage and the mutant check are
 reported in the Verification document, sections 4 to 6, and synthesis and
 layout in the Implementation document.
@@ -98,9 +106,10 @@ Every item below is open.
 
 | Item | Reason |
 |---|---|
+| Full-size figures not measured again | The perf targets and the full-size build have not been run on the rebuilt request window, whose dispatch choice across row buffers is now round-robin and whose grants reach the dispatch choice one cycle later, so the figures of the results table are those of the earlier RTL. |
 | Uniform throughput falls with a low GNT_CAP | Software that sets GNT_CAP below about 40 gives up throughput, as make perf-uniform showed at the reset value of the first plan (the Verification document, section 3). |
 | mr_ibuf misses 425 MHz by 414 ps | Every failing endpoint lies behind the dispatch choice of the request window, from the choice per row buffer and input VC through the slot multiplexer to the read addresses of the flit, sideband and link RAMs (the Implementation document, section 1.4). |
-| Request window over its cell budget | The window comes to 93,779 cells before ABC against its budget of 50,000, most of them in its target counts and ranks and its dispatch choice (the Implementation document, section 1.4). |
+| Request window over its cell budget | The window comes to 95,507 cells before ABC against its budget of 50,000 (5,528 flops against 6,000), most of them in its target counts and ranks and its dispatch choice (the Implementation document, section 1.4). |
 | mr_tile_slots not synthesized | scripts/synth.sh mr_tile_slots was stopped by the out-of-memory killer after 41 minutes at a Yosys peak of 7.16 GB, because its 512 slot modules are flattened into one netlist, and a hierarchical run was stopped before the end. The core area estimate leaves it out (the Implementation document, section 1.5). |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8, so there only slang reads the whole top (the Verification document, section 8). |
 | Order check skips moved packets | The scoreboard cannot tell a packet moved to its alternate from one routed Valiant at its head, so the order of a pair in which either packet leaves on a Valiant-only route is not checked. Ordered packets are always checked (the Interface Specification, section 10). |
@@ -112,7 +121,6 @@ Every item below is open.
 | Order across a change of path beyond the core | Packets of one flow that arrive on different inputs after an upstream path change cannot be ordered by the core, so software or the endpoints must let the old path drain first (the Interface Specification, section 5.4, and the Design Review, section 3, O4). |
 | Hierarchical block ports | Verilator 5.052 copies some unpacked array ports of a hierarchical block at the wrong word offset without a warning, so mr_col_load stays flat and build.sh stops on the fault (the Implementation document, section 3.2). |
 | Directed tests outside CI | top4-directed runs with make test-full and top8-directed is run by hand, as both exceed their time targets because the error log sets their pace (the Verification document, section 2.3). |
-| Denial stops under a held output | top2-window-deny fails and is kept as a known failure. With one output held at zero credits, unordered packets that have an alternate stop being denied, against the denial after REROUTE_TIMEOUT of the Interface Specification, section 5.6 (the Verification document, section 2.1). |
 | Layout incomplete | mr_vcsel, mr_tx, mr_ibuf_room and mr_ibuf_dispatch are routed with the current boundary timing, on the RTL before the rebuilt window, and mr_adapt and mr_rx only with inputs timed from the ideal clock. The other units have not been run, and the mr_top netlist flow is set up but its synthesis did not finish, so make pnr does not pass (the Implementation document, sections 2.5 to 2.7). |
 
 ## Build and test
