@@ -424,21 +424,38 @@ top may take far longer than that of mr_tx.
 2.7 Units not routed
 --------------------
 
-A layout of mr_route was made on a copy of the flow config with
-CORE_UTILIZATION 30 and MACRO_PLACE_HALO 6 6, against the 40 of
-``syn/pnr.mk`` and the 2 2 of ``syn/config.mk``. These settings are not
-committed. It reached detailed routing with no global routing overflow and
-7.6 % of the routing resources used, ended its first pass of detailed
-routing with about 3,000 violations, and was killed by the out-of-memory
-killer at 6.5 GB. A second run gave FIGURE_ROUTE_PNR. An earlier run at the
-shared settings, with inputs timed from the ideal clock, ended its first
-pass with 2,806 violations at 5.2 GB and was stopped in its second.
+mr_route was laid out with CORE_UTILIZATION 30 and MACRO_PLACE_HALO 6 6,
+against the 40 of ``syn/pnr.mk`` and the 2 2 of ``syn/config.mk``, because
+at the shared settings the detailed router ended its first pass with 2,806
+violations at 5.2 GB and that run was stopped in its second pass. The unit
+settings are now in ``syn/pnr.mk`` with this reason. Global routing had no
+overflow and used 7.6 % of the routing resources, so the violations are
+those of pin access around the eight group table macros. A first run at
+these settings was killed by the out-of-memory killer at 6.5 GB in its first
+detailed routing pass. The second ran on the RTL and SDC of the start of
+this release, with inputs timed from the ideal clock, and its result is
+listed in the following table. The router went from 3,045 violations after
+its first pass to 269 after its second and to none. Whether 40 % would also
+converge was not tried to the end.
+
+========  ======  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
+Unit      Cells   Macros  Area (um2)  Utilization  Unrouted  DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time    Memory
+                                                                  (ps)      (ps)     (ps)      (ps)
+========  ======  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
+mr_route  14,604  8       3,968.6     31.4 %       0         0    385.5     20.2     853.7     74.7     99 min  6.8 GB
+========  ======  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
+
+The run used three threads on the shared machine. With inputs timed from
+clk_send its input paths lose up to 70 ps of setup slack, and its worst
+setup path starts at an input (section 1.4), so it has to be run again for
+``scripts/pnr_report.sh``, which also counts it stale against the rebuilt
+window's sources.
 
 The following units have no result, so make pnr fails:
 
 - mr_adapt and mr_rx with clk_send (mr_adapt was stopped in its first
   detailed routing pass after 31 minutes, with 2,263 violations left),
-- mr_route and mr_cong,
+- mr_route with clk_send, and mr_cong,
 - mr_ibuf_free, mr_ibuf_route, mr_ibuf_store and mr_ibuf_window,
 - mr_csr, mr_tile_slots, mr_col and mr_tile_switch at TILE_DIM 2,
 - mr_top and its two netlist tests.

@@ -34,3 +34,14 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 export TNS_END_PERCENT    = 100
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN  = 20
+
+# ----------------------------------------------------------------------------
+# Unit settings
+# ----------------------------------------------------------------------------
+# mr_route carries eight group table macros in one cluster. At 40 % the
+# detailed router still had 2,806 violations after its first pass, and at
+# 30 % with a wider macro halo for pin access it converged to none.
+ifeq ($(UNIT),mr_route)
+  export CORE_UTILIZATION = 30
+  export MACRO_PLACE_HALO = 6 6
+endif
