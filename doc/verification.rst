@@ -439,19 +439,23 @@ and FSM coverage were not measured.
 -----------
 
 The coverage entry of the last ``.ci/run`` ran on the RTL of this release,
-with the ordered hold across a bank swap and the directed cases of
-section 5.4, and passed in 48 minutes. Its figures are listed in the
-following table.
+with the rebuilt request window, and passed in 14 minutes. Its figures are
+listed in the following table.
 
 ==================================  ==============  ===========================
 Figure                              Target          Measured
 ==================================  ==============  ===========================
-Line points of rtl/                 90 %            98.6 % (584 of 592)
-Branch points of rtl/               90 %            99.2 % (969 of 977)
+Line points of rtl/                 90 %            98.7 % (617 of 625)
+Branch points of rtl/               90 %            99.0 % (1,031 of 1,041)
 Cover points of cover_points.txt    every one hit   25 of 25
 Excluded                                            15 line and 11 branch
                                                     points in mr_ram_1r1w
 ==================================  ==============  ===========================
+
+The run also reached the six cover points that are not in the list yet
+(c_order_held, c_order_busy, c_order_tail_down, c_local_move, c_rank_three
+and c_two_vcs_granted). Before the window was rebuilt, the same entry gave
+98.6 % (584 of 592) and 99.2 % (969 of 977) in 48 minutes.
 
 An earlier run of make coverage took 32 minutes with the TILE_DIM 2 build of
 the run before it, and that run took 84 minutes with its own build, both
@@ -603,10 +607,11 @@ line was removed, and M01, M02, M03 and M44 moved with their lines.
 6.3 Outcomes
 ------------
 
-In the ``.ci/run`` of this release the whole table of 42 rows gave 39
-killed, 2 proved equivalent (M12 and M34) and 1 waived (M24) in 2,990 s, and
-no test took longer than 438 s. M12 and M34 were proved again after the
-ordered hold changed mr_col_alloc.
+In the ``.ci/run`` of this release the whole table of 41 rows gave 38
+killed, 2 proved equivalent (M12 and M34) and 1 waived (M24) in 684 s, and
+no row took longer than 317 s. In the run before the window was rebuilt the
+42 rows gave 39 killed, 2 proved equivalent and 1 waived in 2,990 s. No row
+has yet been drawn on the lines of the rebuilt window.
 
 The new rows of the second draw and the rows that had survived before it
 were first run one at a time with ``scripts/mutant_run.sh``, on the RTL of
@@ -670,18 +675,21 @@ alone at 8.
 ======================
 
 One ``.ci/run`` of the list of section 2.2, in a fresh clone with an empty
-HOME on the development machine and on the RTL of this release, took
-FIGURE_CI_RUN.
+HOME on the development machine and on the RTL of this release (revision
+5574244), ended with 58 passed and 0 failed, with no known failure, in
+26 minutes of wall time and 148 minutes of CPU time. The layout of mr_route
+ran beside it for its first 19 minutes and the synthesis of mr_ibuf
+throughout, on two cores. Only documents and the layout settings of
+mr_route, which no entry reads, changed after it.
 
 Before the TILE_DIM 8 and 4 entries moved to ``make test-full``, one
 ``.ci/run`` of the earlier list of 60 entries, in the same conditions, ended
-with 60 passed and 0 failed, with no known failure. That run included the
-full-size build and the TILE_DIM 4 tests, and the coverage and mutant
-figures of sections 5.2 and 6.3 come from it. After it, the tile checkers,
-the formal proofs and the tests changed, and the rest of the RTL did not.
+with 60 passed and 0 failed in 73 minutes, with no known failure. That run
+included the full-size build and the TILE_DIM 4 tests, on the RTL before the
+request window was rebuilt.
 
 top8-smoke passed with seed 1 in 6,838 cycles on a full-size model of the
-RTL of this release (its time is given in section 2.4), with 112 log entries
+RTL before the request window was rebuilt (its time is given in section 2.4), with 112 log entries
 lost and taken from the counters.
 
 The following were not run in this release:
