@@ -137,9 +137,10 @@ yet says so, and the gap is also in the known-issues list of the README.
        lone requester. Registered eligibility. Latency recounted.
      - Per-unit latency checks in unit-ibuf, unit-tile and unit-col. make
        perf-latency (20 cycles at full size, on the RTL before the ordered
-       hold across a bank swap, and 20 at TILE_DIM 2 with it). make synth: mr_col meets 425 MHz after its stage
-       split, mr_ibuf met it after the dispatch queue, and its synthesis
-       since the eight-packet window has not finished (known issue).
+       hold across a bank swap, and 20 at TILE_DIM 2 on the RTL of this
+       release). make synth: mr_col meets 425 MHz with 26.3 ps and mr_ibuf
+       with 67.7 ps with the rebuilt window, and mr_tile_slots has not
+       finished (known issue).
    * - R14
      - With two single-port banks, one VC filling one bank halves the drain
        rate.

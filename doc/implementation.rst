@@ -114,6 +114,7 @@ mr_route        12,846   3,762.5     1,525   8       461.0     45.9     cfg.grou
 mr_adapt        5,900    623.1       206     0       652.4     45.9     cand.valiant_port[6] to cost_valiant_q[11]     57 s         0.29
 mr_vcsel        782      89.3        49      0       1,073.2   45.9     sel.port[0] to rtres.route[12]                 34 s         0.28
 mr_ibuf         120,344  22,843.5    8,368   32      -414.2    42.6     u_window.route_q to u_store.u_side.rd_data[2]  56 min       0.87
+mr_ibuf, final  120,540  22,983.4    8,496   32      67.7      68.1     row.gnt[44] to u_dispatch.queue_q[111]         31 min       0.90
 mr_tile_switch  364,757  49,998.6    61,968  0       1,091.2   91.9     col_id[0] to g_in[7].g_cls[1].u_buf.mem[2820]  25 min 52 s  1.32
 mr_col          326,224  43,800.0    55,475  0       96.3      84.0     credit.cnt_res[41] to credit.charge_pool       14 min 24 s  1.10
 mr_tx           3,974    536.2       470     0       227.0     66.9     credit.charge_flits[0] to pend_vc_q[0]         1 min 0 s    0.29
@@ -132,6 +133,7 @@ mr_route        391.0               74.9
 mr_adapt        582.4               73.8
 mr_vcsel        1,003.2             91.9
 mr_ibuf         -414.2              68.1
+mr_ibuf, final  67.7                68.1
 mr_tile_switch  1,021.2             91.9
 mr_col          26.3                91.9
 mr_tx           157.0               91.9
@@ -139,19 +141,33 @@ mr_csr          596.0               91.9
 mr_cong         445.4               100.2
 ==============  ==================  =================
 
-mr_ibuf misses 425 MHz by 414.2 ps, with a total negative slack of
--19,905 ps. Every failing endpoint lies behind the dispatch choice of the
-window, on paths through the following logic:
+The first row of mr_ibuf is the first version of the rebuilt window. It
+missed 425 MHz by 414.2 ps, with a total negative slack of -19,905 ps, and
+every failing endpoint lay behind the dispatch choice of the window, on
+paths through the following logic:
 
 - the choice per row buffer and input VC,
 - the round-robin over the ready entries,
 - the slot multiplexer,
 - the read addresses of the flit, sideband and link RAMs.
 
-A second attempt at the timing of mr_ibuf gave FIGURE_IBUF_SYNTH.
+The window now registers the candidates of each row buffer one cycle ahead
+(the Microarchitecture document, section 3.4), so the RAM read addresses
+come from registers, the round-robin and the slot multiplexer. With that
+change alone ``scripts/synth.sh mr_ibuf`` gave 120,468 cells, 8,496 flops
+and a setup slack of 179.6 ps at WC with inputs from the ideal clock, in
+25 minutes. The final row is the RTL of this release (revision 5574244),
+which also holds the move without a request of section 3.5, synthesized by
+``MAKEFLAGS=NUM_CORES=2 scripts/synth.sh mr_ibuf`` with the SDC of
+section 1.2. It meets 425 MHz with 67.7 ps and no negative slack. Its
+worst path runs from the grant of the row bus to the dispatch queue. The
+run took 31 minutes beside a full ``.ci/run``, against a target of
+30 minutes.
 
-The window alone was counted in two ways, listed in the following table,
-against its budget of 50,000 cells and 6,000 flops. The generic count is
+The window alone was counted as listed in the following table, against its
+budget of 50,000 cells and 6,000 flops. The first two rows are the first
+version of the rebuilt window, and the move without a request is in none of
+them. The generic count is
 read with ``yosys -p 'read_slang ...; hierarchy -top mr_ibuf_window; synth
 -noabc -flatten; stat'``, and the flow count with the flow's synth target
 for UNIT=mr_ibuf_window and the settings of ``syn/config.mk``.
@@ -162,6 +178,8 @@ Count                             Cells    Flops  Area (um2)  Time
 Generic, before ABC               93,779   5,400
 Flow synthesis with the ASAP7     101,960  5,400  11,560      52 min
 cells
+Generic, before ABC, with the     95,507   5,528
+registered dispatch candidates
 ================================  =======  =====  ==========  ======
 
 Of the generic count, the target counts and ranks take about 23,000 cells,

@@ -108,7 +108,6 @@ Every item below is open.
 |---|---|
 | Full-size figures not measured again | The perf targets and the full-size build have not been run on the rebuilt request window, whose dispatch choice across row buffers is now round-robin and whose grants reach the dispatch choice one cycle later, so the figures of the results table are those of the earlier RTL. |
 | Uniform throughput falls with a low GNT_CAP | Software that sets GNT_CAP below about 40 gives up throughput, as make perf-uniform showed at the reset value of the first plan (the Verification document, section 3). |
-| mr_ibuf misses 425 MHz by 414 ps | Every failing endpoint lies behind the dispatch choice of the request window, from the choice per row buffer and input VC through the slot multiplexer to the read addresses of the flit, sideband and link RAMs (the Implementation document, section 1.4). |
 | Request window over its cell budget | The window comes to 95,507 cells before ABC against its budget of 50,000 (5,528 flops against 6,000), most of them in its target counts and ranks and its dispatch choice (the Implementation document, section 1.4). |
 | mr_tile_slots not synthesized | scripts/synth.sh mr_tile_slots was stopped by the out-of-memory killer after 41 minutes at a Yosys peak of 7.16 GB, because its 512 slot modules are flattened into one netlist, and a hierarchical run was stopped before the end. The core area estimate leaves it out (the Implementation document, section 1.5). |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8, so there only slang reads the whole top (the Verification document, section 8). |
