@@ -199,8 +199,8 @@ these instance counts, the units of the table come to about 7.9 mm2 of cells
 and macros, with 2,560 macros (the group tables of mr_route, and the flit,
 sideband, link, free list, descriptor and wait RAMs of mr_ibuf). This is an
 estimate. It leaves out mr_tile_slots (64 instances), which has no result,
-and placement, buffering and wires, and it counts mr_ibuf at a netlist that
-misses timing. Yosys merges the identical row banks of mr_cong into one
+and placement, buffering and wires, and it counts mr_ibuf at its final
+row. Yosys merges the identical row banks of mr_cong into one
 bank, so its flop count is that of one column stage and one row bank.
 
 1.5 Runs that did not finish
