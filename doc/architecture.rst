@@ -287,6 +287,7 @@ wait_q          16     Cycles since the request, or before the request the
 count_q         3      Target count or rank (section 3.1.2)
 moving_q        1      Denied or held back too long, waiting for its
                        alternate route
+last_read_q     6      Per input, the entry whose alternate was read last
 room_fit_q      1      The row buffer has room for the whole packet
 older_q         28     Per input VC, one bit per pair of places, set when
                        the lower place entered first
@@ -572,8 +573,8 @@ the output's metric (section 8.1).
 
 The timing of one cancel is listed below, counted from the cycle q in which
 the request is on the request bus. It holds when no other cancel of the input
-goes first and no other grant of the tile returns to the input first, each of
-which adds one cycle.
+goes first, no other grant of the tile returns to the input first and no
+other move of the input is read first, each of which adds one cycle.
 
 =============================================  ==========================
 Event                                          Cycle
@@ -605,11 +606,27 @@ requests again under the rules of section 3.1. The window keeps the route
 without its alternate, so a denied packet reads the alternate from the
 descriptor RAM at its head slot in the cycle after the denial, and the fill
 of the window waits for that cycle (section 7.4). The slot is never written
-meanwhile, because it stays held until the packet leaves. Moves are read one
-per cycle, lowest tag first, so denials that reach an input together delay
-each other's moves by a cycle each. A moved packet leaves the
-request order of its first target, which is allowed because it is not
-ordered.
+meanwhile, because it stays held until the packet leaves. A moved packet
+leaves the request order of its first target, which is allowed because it is
+not ordered.
+
+Waiting moves are read one per cycle in round-robin order of their tags. The
+read takes the first waiting entry after the one read last (last_read_q),
+wrapping from tag NUM_ENTRIES - 1 to tag 0, where NUM_ENTRIES is NUM_VCS x
+WINDOW_K (64). After reset the search starts at tag 0. The wait of a move
+starts in the cycle after its denial is on gnt, or in cycle
+b + REROUTE_TIMEOUT for a move without a request. A read is made in every
+cycle in which a move waits and is never blocked, because the window fill
+gives up the read port in that cycle (section 7.4). A move whose wait starts
+in cycle s is therefore read by cycle s + NUM_ENTRIES - 1 at the latest,
+after at most NUM_ENTRIES - 1 reads of other moves, and no other entry is
+read twice before it. The packet moves in the cycle after its read, and
+move_nonmin pulses in the cycle after that. At the ports of mr_ibuf the
+bound reads as follows. Counted from reset, the move_nonmin pulses up to
+cycle s + NUM_ENTRIES + 1 are at least as many as the moves whose wait
+started in cycle s or earlier. A window packet moves at most once, because
+the move clears has_alt, so moves keep the fill waiting for at most
+NUM_ENTRIES cycles in a row.
 
 CNT_NONMIN and CNT_REVISED count a move through the move_nonmin and
 move_revised strobes of mr_ibuf, one cycle after the packet moves. mr_vcsel
