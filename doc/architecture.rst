@@ -650,6 +650,11 @@ mr_ibuf_deny_chk  A denial names an entry that is requested, not granted and
                   request. A packet with an alternate that its target count
                   holds back moves without a request once it has been held
                   back REROUTE_TIMEOUT cycles in a row, and not before.
+                  An alternate is read in every cycle in which a move
+                  waits, and only for a waiting move. Every move is read
+                  within NUM_ENTRIES cycles of the start of its wait, and
+                  no read passes over a move that comes first in the
+                  round-robin order.
 ================  ============================================================
 
 3.6 Ordered packets across a bank swap

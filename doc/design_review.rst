@@ -508,10 +508,13 @@ asks.
      - The order of moves waiting for the descriptor RAM is not given, so a
        held-back move could wait behind a stream of denials.
      - minor
-     - Moves are read one per cycle, lowest tag first, and every waiting
-       move is served before a new one of a lower tag can arrive only when
-       denials keep coming. Not bounded in the text.
-     - Not covered by a test
+     - Moves are read one per cycle in round-robin order from the entry
+       read last, and the read is never blocked. A move is read within
+       NUM_ENTRIES cycles of the start of its wait, after at most
+       NUM_ENTRIES - 1 other reads (the Microarchitecture document,
+       section 3.5).
+     - unit-ibuf phase with a steady stream of denials on low tags,
+       a_move_read_bound and a_move_read_order of mr_ibuf_deny_chk
    * - M6
      - The reset and clear of the wait and move state are not given.
      - minor

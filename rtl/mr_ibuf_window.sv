@@ -633,23 +633,35 @@ module mr_ibuf_window
   // Moves
   // --------------------------------------------------------------------------
   // A denied packet waits in moving_q until its alternate has been read, one
-  // packet per cycle, lowest tag first. The route and the target count are
-  // written together in the cycle the RAM word arrives. A packet that the
-  // slot rule held back for REROUTE_TIMEOUT cycles moves the same way without
-  // a request, because four requests that are never denied can fill its slot.
+  // packet per cycle, in round-robin order from the entry read last. The
+  // route and the target count are written together in the cycle the RAM
+  // word arrives. A packet that the slot rule held back for REROUTE_TIMEOUT
+  // cycles moves the same way without a request, because four requests that
+  // are never denied can fill its slot.
   logic       [TAG_BITS-1:0] read_entry;
+  logic       [TAG_BITS-1:0] last_read_q;
   logic                      alt_valid_q;
   logic       [TAG_BITS-1:0] alt_entry_q;
   logic                      move_nonmin_q;
   logic                      move_revised_q;
   entry_vec_t                read_wait;
+  entry_vec_t                read_after;
 
+  // An entry above the last one read goes first, else the lowest waiting one.
   always_comb begin
     move_hit   = alt_valid_q ? (NUM_ENTRIES'(1) << alt_entry_q) : '0;
     read_wait  = moving_q & ~move_hit;
     read_entry = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      read_after[e] = read_wait[e] && (TAG_BITS'(e) > last_read_q);
+    end
     for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
       if (read_wait[e]) begin
+        read_entry = TAG_BITS'(e);
+      end
+    end
+    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
+      if (read_after[e]) begin
         read_entry = TAG_BITS'(e);
       end
     end
@@ -661,6 +673,7 @@ module mr_ibuf_window
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       moving_q       <= '0;
+      last_read_q    <= TAG_BITS'(NUM_ENTRIES - 1);
       alt_valid_q    <= 1'b0;
       alt_entry_q    <= '0;
       move_nonmin_q  <= 1'b0;
@@ -671,6 +684,9 @@ module mr_ibuf_window
       alt_entry_q    <= read_entry;
       move_nonmin_q  <= alt_valid_q;
       move_revised_q <= alt_valid_q && alt_route.alt_revised && !route_q[alt_entry_q].revised;
+      if (alt_read_valid) begin
+        last_read_q <= read_entry;
+      end
     end
   end
 

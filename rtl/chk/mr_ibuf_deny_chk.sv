@@ -29,6 +29,11 @@ module mr_ibuf_deny_chk
     input logic      [NUM_ENTRIES-1:0] deny_hit,
     input logic      [NUM_ENTRIES-1:0] leave,
 
+    // alternate reads
+    input logic                   read_valid,
+    input logic [   TAG_BITS-1:0] read_entry,
+    input logic [NUM_ENTRIES-1:0] move_hit,
+
     // request bus
     input logic                    req_valid,
     input logic                    req_cancel,
@@ -199,6 +204,69 @@ module mr_ibuf_deny_chk
   end
 
   // --------------------------------------------------------------------------
+  // Alternate reads
+  // --------------------------------------------------------------------------
+  // A move waits from its first cycle in moving_q until its alternate is
+  // read. Reads go round-robin from the entry read last, so no wait lasts
+  // more than NUM_ENTRIES cycles. The tag distances wrap at NUM_ENTRIES,
+  // which is 2^TAG_BITS.
+  logic [NUM_ENTRIES-1:0] read_waiting;
+  logic [NUM_ENTRIES-1:0] read_hit;
+  logic [NUM_ENTRIES-1:0] read_passed;
+  logic [   TAG_BITS-1:0] read_last_q;
+  logic [           31:0] read_run_q   [NUM_ENTRIES];
+
+  always_comb begin
+    read_waiting = entry_moving & ~move_hit;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      read_hit[e] = read_valid && (read_entry == TAG_BITS'(e));
+      read_passed[e] = read_valid && read_waiting[e]
+                       && (TAG_BITS'(TAG_BITS'(e) - read_last_q - 1'b1)
+                           < TAG_BITS'(read_entry - read_last_q - 1'b1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_last_q <= TAG_BITS'(NUM_ENTRIES - 1);
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        read_run_q[e] <= '0;
+      end
+    end else begin
+      if (read_valid) begin
+        read_last_q <= read_entry;
+      end
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (read_waiting[e] && !read_hit[e]) begin
+          read_run_q[e] <= read_run_q[e] + 32'd1;
+        end else begin
+          read_run_q[e] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_read
+    a_move_read_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_waiting[e] && !read_hit[e] |-> read_run_q[e] < 32'(NUM_ENTRIES - 1))
+    else $error("%m: entry %0d not read in the %0d cycles of its wait", e, read_run_q[e] + 1);
+  end
+
+  a_move_read_made :
+  assert property (@(posedge clk) disable iff (!rst_n) (read_waiting != '0) |-> read_valid)
+  else $error("%m: moves wait and no alternate is read");
+
+  a_move_read_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> read_waiting[read_entry])
+  else $error("%m: alternate read of entry %0d, which waits for none", read_entry);
+
+  a_move_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n) read_passed == '0)
+  else
+    $error("%m: read of entry %0d passes over a waiting entry after %0d", read_entry, read_last_q);
+
+  // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
   c_local_move :
@@ -210,6 +278,10 @@ module mr_ibuf_deny_chk
 
   c_deny_move :
   cover property (@(posedge clk) disable iff (!rst_n) deny_hit != '0);
+
+  c_move_read_above_low :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_valid && ((read_waiting & ((NUM_ENTRIES'(1) << read_entry) - 1'b1)) != '0));
 
 endmodule
 
@@ -231,6 +303,9 @@ bind mr_ibuf mr_ibuf_deny_chk u_deny_chk (
     .grant_hit      (u_window.grant_hit),
     .deny_hit       (u_window.deny_hit),
     .leave          (u_window.leave),
+    .read_valid     (u_window.alt_read_valid),
+    .read_entry     (u_window.read_entry),
+    .move_hit       (u_window.move_hit),
     .req_valid      (req_valid),
     .req_cancel     (req.cancel),
     .req_has_alt    (req.has_alt),
