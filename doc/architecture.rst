@@ -1135,18 +1135,30 @@ read and the write are in the same stage.
 A packet that goes Valiant leaves with nonminimal set and inter_group set to
 its intermediate group, and at the first local hop with revised set, so that
 mr_vcsel gives it L1 on a local port or G0 on a global port. An adaptive
-packet that stays minimal carries its best Valiant candidate as alternate
-(has_alt, alt_port, alt_vc, alt_inter_group and alt_revised of
-mr_route_t). The
+packet that stays minimal carries a Valiant candidate as alternate (has_alt,
+alt_port, alt_vc, alt_inter_group and alt_revised of mr_route_t). The
 alternate's VC is the level that the Valiant route would take at this
 switch. An alternate whose port role or rank would make it unroutable, or
 whose packet is dropped, is not kept. Taking the alternate at the first local
 hop makes the packet revised, which follows from the input role.
 
+An alternate never names the output port and output VC of the route it would
+replace, because a move onto the target the packet already waits for changes
+nothing and uses up the alternate. Stage A2 takes the best Valiant candidate
+as alternate when its port differs from the minimal port, and otherwise the
+other candidate when it is valid and its port differs. When neither does,
+the packet leaves with has_alt clear. The hysteresis and the choice of route
+still use the best candidate. The rule applies at the source switch and at
+the first local hop alike, and it compares ports only. At both switches a
+candidate on the minimal port has the VC of the minimal route too, except a
+local port at the first local hop, where the minimal route arrives at L0 from
+an L0 input and is dropped for its rank.
+
 mr_vcsel raises rt_nonmin for every packet routed Valiant here that is not
 dropped, and rt_revised for those of them at the first local hop. A bound
 checker (mr_vcsel_chk) asserts that the output rank of every routed packet,
-and of every alternate, is above its input rank.
+and of every alternate, is above its input rank, and that no alternate names
+the output and output VC of its route.
 
 10 Formal proofs
 ================

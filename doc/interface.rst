@@ -343,8 +343,7 @@ With three groups only one intermediate group is legal, so a packet has at
 most one Valiant candidate. An adaptive packet with no usable minimal port is
 dropped as unroutable, as in section 5.2. The chosen port then takes its
 level by section 5.3, and a Valiant choice whose port gives no legal level is
-dropped like any other packet. A Valiant candidate is kept as an alternate
-route only when its port gives a legal level.
+dropped like any other packet.
 
 The cost of a candidate is the congestion metric of its port (section 8)
 times its hop count, and a Valiant candidate adds ADAPT_BIAS. The best
@@ -358,8 +357,13 @@ when the bit, after this update, is set. All bits are clear after reset.
 A packet that goes Valiant leaves with nonminimal set and inter_group set to
 its intermediate group. At the first local hop it also leaves with revised
 set, and its output level is L1 on a local port or G0 on a global port. A
-packet that stays minimal keeps a Valiant candidate, when it has one, as its
-alternate route (section 5.6).
+packet that stays minimal keeps a Valiant candidate as its alternate route
+(section 5.6). The alternate is the best Valiant candidate, or the other
+Valiant candidate when the best one uses the port of the minimal route. It is
+kept only when its port differs from the port of the minimal route and gives
+a legal level, and otherwise the packet has no alternate. An alternate
+therefore never names the output and output VC of the packet's route, at the
+source switch or at the first local hop.
 
 Valiant groups are drawn by a 16-bit LFSR per input. The draws depend on
 LFSR_SEED and on the idle cycles of the input, so which legal intermediate

@@ -182,6 +182,27 @@ module mr_adapt
   assign valiant_best_group = cost_valiant_group_q[valiant_pick];
 
   // --------------------------------------------------------------------------
+  // Alternate
+  // --------------------------------------------------------------------------
+  // A candidate on the minimal port would move the packet onto the output and
+  // VC it already waits for, so the other candidate stands in for it. The
+  // port alone decides, because at an adaptive head the same port also gives
+  // the same VC, except a local port at the first local hop, whose route is
+  // dropped for its rank.
+  logic [SLOTS-1:0] alt_usable;
+  logic             alt_pick;
+  logic             alt_any;
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      alt_usable[k] = cost_valiant_valid_q[k] && (cost_valiant_port_q[k] != cost_port_q);
+    end
+  end
+
+  assign alt_pick = alt_usable[valiant_pick] ? valiant_pick : !valiant_pick;
+  assign alt_any  = alt_usable[alt_pick];
+
+  // --------------------------------------------------------------------------
   // Hysteresis
   // --------------------------------------------------------------------------
   // Both candidates are compared with the minimal cost at once, and the best
@@ -260,9 +281,9 @@ module mr_adapt
     sel_port_q        <= go_valiant ? valiant_best_port : cost_port_q;
     sel_valiant_q     <= go_valiant;
     sel_first_hop_q   <= cost_first_hop_q;
-    sel_has_alt_q     <= compare && !go_valiant;
-    sel_alt_port_q    <= valiant_best_port;
-    sel_alt_group_q   <= valiant_best_group;
+    sel_has_alt_q     <= compare && !go_valiant && alt_any;
+    sel_alt_port_q    <= cost_valiant_port_q[alt_pick];
+    sel_alt_group_q   <= cost_valiant_group_q[alt_pick];
   end
 
   assign sel.valid           = sel_valid_q;

@@ -1,5 +1,5 @@
 // ============================================================================
-// mr_vcsel_chk.sv : rank rise of every routed packet
+// mr_vcsel_chk.sv : rank rise and alternate of every routed packet
 // ============================================================================
 
 module mr_vcsel_chk
@@ -77,6 +77,11 @@ module mr_vcsel_chk
   assert property (res_valid && res_route.has_alt |->
                    (res_route.drop == DROP_NONE) && (alt_rank >= 0) && (alt_rank > in_rank))
   else $error("alternate route from rank %0d to rank %0d", in_rank, alt_rank);
+
+  a_alt_differs :
+  assert property (res_valid && res_route.has_alt |->
+                   ({res_route.alt_port, res_route.alt_vc} != {res_route.out_port, res_route.out_vc}))
+  else $error("alternate on output %0d, the output and VC of the route", res_route.alt_port);
 
   a_class_kept :
   assert property (res_valid && (res_route.drop == DROP_NONE) |->

@@ -494,6 +494,7 @@ module tb_rx;
     int                             port      [SLOTS];
     int                             cost      [SLOTS];
     int                             best;
+    int                             alt_pick;
     bit                             hyst_old;
     bit                             hyst_new;
     mr_route_t                      alt;
@@ -593,13 +594,22 @@ module tb_rx;
       cover_adapt[first_hop?2 : 1]++;
       if (e.route.drop != DROP_NONE) cover_adapt[11]++;
     end else begin
-      e.route = expect_route(h, p.vc, p.bank, min_port);
-      alt     = expect_route(valiant_head(h, group[best], first_hop), p.vc, p.bank);
-      if (e.route.drop == DROP_NONE && alt.drop == DROP_NONE) begin
+      // A candidate on the minimal port is no alternate, and the other one
+      // stands in when it is offered on another port.
+      e.route  = expect_route(h, p.vc, p.bank, min_port);
+      alt_pick = best;
+      if (port[best] == min_port) begin
+        alt_pick = (offer[1-best] && port[1-best] != min_port) ? 1 - best : -1;
+        cover_adapt[(alt_pick<0)?13 : 14]++;
+      end
+      if (alt_pick >= 0) begin
+        alt = expect_route(valiant_head(h, group[alt_pick], first_hop), p.vc, p.bank);
+      end
+      if (alt_pick >= 0 && e.route.drop == DROP_NONE && alt.drop == DROP_NONE) begin
         e.route.has_alt         = 1'b1;
         e.route.alt_port        = alt.out_port;
         e.route.alt_vc          = alt.out_vc;
-        e.route.alt_inter_group = GROUP_BITS'(group[best]);
+        e.route.alt_inter_group = GROUP_BITS'(group[alt_pick]);
         cover_adapt[3]++;
       end else begin
         cover_adapt[10]++;
@@ -1677,15 +1687,34 @@ module tb_rx;
     base = route_log.size();
     for (int i = 0; i < 12; i++) adapt_head(0, (i % 2) * 2);
     for (int i = 0; i < 12; i++) begin
-      if (route_log[base+i].alt_inter_group != GROUP_BITS'(2 - (i % 2) * 2)
-          || !route_log[base+i].has_alt)
+      if (route_log[base+i].has_alt)
         fail($sformatf(
-             "three groups: head %0d has alternate %0d through group %0d",
+             "three groups: head %0d has an alternate on its minimal port %0d",
              i,
+             route_log[base+i].alt_port
+             ));
+    end
+    // A second global port that is cheaper takes the minimal route, and the
+    // one legal intermediate group becomes the alternate on port 2.
+    cfg.roles = {2'd2, 2'd2, 2'd1, 2'd0};
+    set_metrics(0, 0, 20, 0);
+    load_groups(3, group_hops(1, 2, 1, 3, 1));
+    base = route_log.size();
+    for (int i = 0; i < 12; i++) adapt_head(0, (i % 2) * 2);
+    for (int i = 0; i < 12; i++) begin
+      if (route_log[base+i].alt_inter_group != GROUP_BITS'(2 - (i % 2) * 2)
+          || !route_log[base+i].has_alt || route_log[base+i].out_port != 3
+          || route_log[base+i].alt_port != 2)
+        fail($sformatf(
+             "three groups: head %0d on port %0d has alternate %0d on port %0d through group %0d",
+             i,
+             route_log[base+i].out_port,
              route_log[base+i].has_alt,
+             route_log[base+i].alt_port,
              route_log[base+i].alt_inter_group
              ));
     end
+    cfg.roles = {2'd1, 2'd2, 2'd1, 2'd0};
     drain("two and three groups");
 
     // 512 groups: draws spread over the whole range
@@ -2178,7 +2207,9 @@ module tb_rx;
              cover_adapt[9], cover_adapt[10]);
     $display("  %0d Valiant choices dropped, %0d heads without candidates after a swap",
              cover_adapt[11], cover_adapt[12]);
-    for (int c = 0; c <= 12; c++) begin
+    $display("  best candidate on the minimal port: %0d without an alternate, %0d took the other",
+             cover_adapt[13], cover_adapt[14]);
+    for (int c = 0; c <= 14; c++) begin
       if (c != 11 && cover_adapt[c] == 0) fail($sformatf("adaptive case %0d not covered", c));
     end
   endtask
