@@ -1145,14 +1145,21 @@ hop makes the packet revised, which follows from the input role.
 An alternate never names the output port and output VC of the route it would
 replace, because a move onto the target the packet already waits for changes
 nothing and uses up the alternate. Stage A2 takes the best Valiant candidate
-as alternate when its port differs from the minimal port, and otherwise the
-other candidate when it is valid and its port differs. When neither does,
-the packet leaves with has_alt clear. The hysteresis and the choice of route
-still use the best candidate. The rule applies at the source switch and at
-the first local hop alike, and it compares ports only. At both switches a
-candidate on the minimal port has the VC of the minimal route too, except a
-local port at the first local hop, where the minimal route arrives at L0 from
-an L0 input and is dropped for its rank.
+as alternate when its port differs from the minimal port. Otherwise the other
+candidate stands in when it is valid, its port differs from the minimal port
+and the metric of its port is below that of the minimal port. Stage A1
+compares the metrics and registers the result. In every other case the packet
+leaves with has_alt clear. The metric test keeps a denial on an output that
+is only slow from moving the packet onto a starved one, because the stand-in
+is the dearer of the two candidates. Without the test, packets denied on a
+busy output in top2-window-deny moved onto the held output and stayed there.
+The hysteresis and the choice of route still use the best candidate.
+
+The rule applies at the source switch and at the first local hop alike, and
+it compares ports only. At both switches a candidate on the minimal port has
+the VC of the minimal route too, except a local port at the first local hop,
+where the minimal route arrives at L0 from an L0 input and is dropped for its
+rank.
 
 mr_vcsel raises rt_nonmin for every packet routed Valiant here that is not
 dropped, and rt_revised for those of them at the first local hop. A bound

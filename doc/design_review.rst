@@ -497,10 +497,10 @@ asks.
        the alternate and leaves the packet on the starved output.
      - major
      - An alternate on the port of the minimal route is no alternate. The
-       other Valiant candidate stands in when its port differs, and
-       otherwise the packet has no alternate, at the source switch and at
-       the first local hop (the Microarchitecture document, section
-       9.5).
+       other Valiant candidate stands in when its port differs and is less
+       congested than the minimal port, and otherwise the packet has no
+       alternate, at the source switch and at the first local hop (the
+       Microarchitecture document, section 9.5).
      - top2-alt-same at TILE_DIM 2 (group tables that put a Valiant
        candidate on the minimal port, that port held at zero credits, no
        packet moved onto the target it had), a_alt_differs of mr_vcsel_chk

@@ -83,10 +83,11 @@ checks the tiled wrapper against a reference array for five shapes.
 -----------
 
 Every unit except mr_ibuf and mr_tile_slots was synthesized alone with
-``scripts/synth.sh UNIT`` on revision 8b3d4de. The RTL of those nine units
-has not changed since, because the later changes to ``rtl/`` touch only the
-mr_ibuf files, ``rtl/mr_rtl.f`` and the checkers, so their figures hold for
-the RTL of this release. mr_ibuf was synthesized with
+``scripts/synth.sh UNIT`` on revision 8b3d4de. The RTL of eight of those
+nine units has not changed since, because the later changes to ``rtl/`` touch
+only mr_adapt, the mr_ibuf files, ``rtl/mr_rtl.f`` and the checkers, so their
+figures hold for the RTL of this release. mr_adapt is given below for both
+its RTL versions. mr_ibuf was synthesized with
 ``scripts/synth.sh mr_ibuf`` on the RTL of this release, with the rebuilt
 request window. mr_tile_slots did not finish (section 1.5). Every run used
 ``MAKEFLAGS=NUM_CORES=2`` on the shared 8-core machine at a load average of
@@ -140,6 +141,21 @@ mr_tx           157.0               91.9
 mr_csr          596.0               91.9
 mr_cong         445.4               100.2
 ==============  ==================  =================
+
+After the alternate rule of the Microarchitecture document, section 9.5, was
+added to mr_adapt, ``scripts/synth.sh mr_adapt`` was run on both RTL versions
+in one session with the SDC of section 1.2, without MAKEFLAGS and at a load
+average of 10 to 20. The results are listed in the following table. The worst path stays in stage A1 from cand.valiant_port to
+cost_valiant_q, and the new logic adds no stage. The mr_ibuf change of the
+same release (the move read order of section 3.5 of that document) was not
+synthesized.
+
+==================  =======  ==========  ======  =============
+RTL of mr_adapt     Cells    Area (um2)  Flops   Setup WC (ps)
+==================  =======  ==========  ======  =============
+Before the rule     5,900    623.1       206     582.4
+With the rule       6,069    629.9       208     518.0
+==================  =======  ==========  ======  =============
 
 The first row of mr_ibuf is the first version of the rebuilt window. It
 missed 425 MHz by 414.2 ps, with a total negative slack of -19,905 ps, and

@@ -358,12 +358,13 @@ A packet that goes Valiant leaves with nonminimal set and inter_group set to
 its intermediate group. At the first local hop it also leaves with revised
 set, and its output level is L1 on a local port or G0 on a global port. A
 packet that stays minimal keeps a Valiant candidate as its alternate route
-(section 5.6). The alternate is the best Valiant candidate, or the other
-Valiant candidate when the best one uses the port of the minimal route. It is
-kept only when its port differs from the port of the minimal route and gives
-a legal level, and otherwise the packet has no alternate. An alternate
-therefore never names the output and output VC of the packet's route, at the
-source switch or at the first local hop.
+(section 5.6). The alternate is the best Valiant candidate. When the best
+one uses the port of the minimal route, the other Valiant candidate takes its
+place, but only when its port is another one and the congestion metric of
+that port is below the metric of the minimal port. The alternate is kept
+only when its port gives a legal level, and otherwise the packet has no
+alternate. An alternate therefore never names the output and output VC of
+the packet's route, at the source switch or at the first local hop.
 
 Valiant groups are drawn by a 16-bit LFSR per input. The draws depend on
 LFSR_SEED and on the idle cycles of the input, so which legal intermediate

@@ -96,9 +96,16 @@ module mr_adapt
   assign second_best = second_usable
                        && (!first_usable || ((min_hops != '0) && (second_metric < first_metric)));
 
+  // candidate ports calmer than the minimal port
+  logic [METRIC_BITS-1:0] min_metric;
+  logic [      SLOTS-1:0] valiant_calmer;
+
+  assign min_metric = second_best ? second_metric : first_metric;
+
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
       valiant_metric[k] = metric_of(cand.valiant_port[k], cong.metrics);
+      valiant_calmer[k] = valiant_metric[k] < min_metric;
       valiant_cost[k] = times_hops(valiant_metric[k], min_hops) + times_hops(
           valiant_metric[k], VALIANT_HOPS_BITS'(cand.valiant_hops[k])) + cost_t'(cfg.adapt_bias);
     end
@@ -126,7 +133,8 @@ module mr_adapt
   logic  [     SLOTS-1:0]                 cost_valiant_valid_q;
   logic  [     SLOTS-1:0][GROUP_BITS-1:0] cost_valiant_group_q;
   logic  [     SLOTS-1:0][ PORT_BITS-1:0] cost_valiant_port_q;
-  cost_t                                  cost_valiant_q       [SLOTS];
+  logic  [     SLOTS-1:0]                 cost_valiant_calmer_q;
+  cost_t                                  cost_valiant_q        [SLOTS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -157,6 +165,7 @@ module mr_adapt
     cost_valiant_valid_q <= cand.valiant_valid;
     cost_valiant_group_q <= cand.valiant_group;
     cost_valiant_port_q <= cand.valiant_port;
+    cost_valiant_calmer_q <= valiant_calmer;
     for (int k = 0; k < SLOTS; k++) begin
       cost_valiant_q[k] <= valiant_cost[k];
     end
@@ -188,7 +197,9 @@ module mr_adapt
   // VC it already waits for, so the other candidate stands in for it. The
   // port alone decides, because at an adaptive head the same port also gives
   // the same VC, except a local port at the first local hop, whose route is
-  // dropped for its rank.
+  // dropped for its rank. The stand-in must also be less congested than the
+  // minimal port, or a denial on a slow output would move the packet onto a
+  // starved one.
   logic [SLOTS-1:0] alt_usable;
   logic             alt_pick;
   logic             alt_any;
@@ -200,7 +211,8 @@ module mr_adapt
   end
 
   assign alt_pick = alt_usable[valiant_pick] ? valiant_pick : !valiant_pick;
-  assign alt_any  = alt_usable[alt_pick];
+  assign alt_any = alt_usable[alt_pick]
+                   && ((alt_pick == valiant_pick) || cost_valiant_calmer_q[alt_pick]);
 
   // --------------------------------------------------------------------------
   // Hysteresis

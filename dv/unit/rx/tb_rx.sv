@@ -595,11 +595,13 @@ module tb_rx;
       if (e.route.drop != DROP_NONE) cover_adapt[11]++;
     end else begin
       // A candidate on the minimal port is no alternate, and the other one
-      // stands in when it is offered on another port.
+      // stands in when it is offered on another port that is less congested
+      // than the minimal port.
       e.route  = expect_route(h, p.vc, p.bank, min_port);
       alt_pick = best;
       if (port[best] == min_port) begin
-        alt_pick = (offer[1-best] && port[1-best] != min_port) ? 1 - best : -1;
+        alt_pick = (offer[1-best] && port[1-best] != min_port
+                    && cong.metrics[port[1-best]] < cong.metrics[min_port]) ? 1 - best : -1;
         cover_adapt[(alt_pick<0)?13 : 14]++;
       end
       if (alt_pick >= 0) begin
