@@ -344,16 +344,19 @@ LegalSet legal_routes(const SwitchCfg& cfg, const Bank& bank, int in_port, int i
     s.why = "group entry of dst_group not written";
     return s;
   }
-  bool any_minimal = false;
+  int minimal_ports = 0;
+  Outcome minimal;
   if (d.valid0 && cfg.usable(d.port0)) {
-    add_outcome(s, source_candidate(cfg, d.port0, cls, h.revised, s.in_rank), -1);
-    any_minimal = true;
+    minimal = source_candidate(cfg, d.port0, cls, h.revised, s.in_rank);
+    add_outcome(s, minimal, -1);
+    ++minimal_ports;
   }
   if (d.valid1 && cfg.usable(d.port1)) {
-    add_outcome(s, source_candidate(cfg, d.port1, cls, h.revised, s.in_rank), -1);
-    any_minimal = true;
+    minimal = source_candidate(cfg, d.port1, cls, h.revised, s.in_rank);
+    add_outcome(s, minimal, -1);
+    ++minimal_ports;
   }
-  if (!any_minimal) {
+  if (minimal_ports == 0) {
     Outcome o;
     o.kind = RouteResult::kDrop;
     o.code = kUnroutable;
@@ -373,6 +376,14 @@ LegalSet legal_routes(const SwitchCfg& cfg, const Bank& bank, int in_port, int i
   }
 
   // Valiant candidates
+  // A candidate on the port of the only minimal route never carries the
+  // packet. Its cost exceeds the minimal cost by at least ADAPT_BIAS, so
+  // with ADAPT_BIAS above ADAPT_HYST the head stays minimal, and it is no
+  // alternate because it names the port of the route.
+  int same_port = -1;
+  if (minimal_ports == 1 && minimal.kind == RouteResult::kDeliver &&
+      cfg.adapt.bias > cfg.adapt.hyst)
+    same_port = minimal.out_port;
   bool revise = s.point == kAtFirstHop;
   for (uint32_t g = 0; g < cfg.group_count && g < 512; ++g) {
     if (g == cfg.my_group || g == h.dst_group) continue;
@@ -387,7 +398,7 @@ LegalSet legal_routes(const SwitchCfg& cfg, const Bank& bank, int in_port, int i
       port = e.port0;
     else if (e.valid1 && cfg.usable(e.port1))
       port = e.port1;
-    if (port < 0) continue;
+    if (port < 0 || port == same_port) continue;
     Outcome o = source_candidate(cfg, port, cls, h.revised || revise, s.in_rank);
     o.valiant = true;
     o.revise = revise;

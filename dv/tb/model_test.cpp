@@ -283,10 +283,32 @@ int adaptive_cases() {
   AdaptCase gm = {"many groups", 0, 0, hm, kAtSource,
                   {{D, 0, 3, 0, false, false, {}},
                    {D, 0, 2, 0, true, false, odd},
-                   {D, 0, 3, 0, true, false, even},
                    {D, 0, 4, 0, true, false, {3, 299}},
                    {X, kUnroutable, -1, -1, true, false, {}}}};
   check_set(many, gm);
+  ++n;
+
+  // Candidates on the only minimal port cost at least ADAPT_BIAS more than
+  // the minimal route, so they carry the packet only while ADAPT_BIAS is at
+  // most ADAPT_HYST. They are never its alternate.
+  SwitchCfg flat = many;
+  flat.adapt.bias = flat.adapt.hyst;
+  AdaptCase gf = {"many groups, ADAPT_BIAS at ADAPT_HYST", 0, 0, hm, kAtSource,
+                  {{D, 0, 3, 0, false, false, {}},
+                   {D, 0, 2, 0, true, false, odd},
+                   {D, 0, 3, 0, true, false, even},
+                   {D, 0, 4, 0, true, false, {3, 299}},
+                   {X, kUnroutable, -1, -1, true, false, {}}}};
+  check_set(flat, gf);
+  ++n;
+
+  // the same at the first local hop, where both leave on G0
+  AdaptCase gl = {"many groups, first local hop", 1, 0, hm, kAtFirstHop,
+                  {{D, 0, 3, 0, false, false, {}},
+                   {D, 0, 2, 0, true, true, odd},
+                   {D, 0, 4, 1, true, true, {3, 299}},
+                   {X, kUnroutable, -1, -1, true, true, {}}}};
+  check_set(many, gl);
   ++n;
 
   // output heads
@@ -303,6 +325,19 @@ int adaptive_cases() {
   check_match(c, "minimal head marked revised", 1, 0, in, 2, 0, revised(in), false, false);
   check_match(c, "ordered head made valiant", 0, 0, ordered(in), 3, 0, ordered(v), false, false);
   n += 10;
+
+  // one minimal port: a Valiant head on it is a move onto the route it had
+  Header in2 = head(2);
+  Header v2 = nonmin(in2, 4);
+  SwitchCfg same = c;
+  same.group_count = 6;
+  same.bank[0].group[4] = ge(3, true, 0, false, 1);
+  check_match(same, "valiant head on the minimal port", 0, 0, in2, 3, 0, v2, false, false);
+  check_match(same, "valiant head on the minimal port, revised", 1, 0, in2, 3, 0, revised(v2),
+              false, false);
+  same.adapt.bias = 0;
+  check_match(same, "same, ADAPT_BIAS 0", 0, 0, in2, 3, 0, v2, true, true);
+  n += 3;
 
   // metric, field and hysteresis
   AdaptCfg a;
