@@ -17,5 +17,6 @@ dv/tb/test_perf.cpp
 dv/tb/test_adapt.cpp
 dv/tb/test_swap.cpp
 dv/tb/test_window.cpp
+dv/tb/test_switch.cpp
 dv/tb/tests.cpp
 dv/tb/main.cpp

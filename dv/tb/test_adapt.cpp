@@ -887,4 +887,182 @@ void test_adaptive_swap(Harness& h) {
   h.finish();
 }
 
+// ----------------------------------------------------------------------------
+// Valiant candidate on the target of the minimal route
+// ----------------------------------------------------------------------------
+// Groups 1 to 4 leave on the first global port and groups 5 to 7 on the
+// second. The first global port is held at zero credits, so packets to group
+// 1 wait there, and the candidates of groups 2 to 4 name that same port and
+// VC (G0 from an endpoint and, revised, from a local input at level 0). Such
+// a candidate is no alternate. With three groups, group 2 is the only
+// candidate, so no packet to group 1 has an alternate and none may move.
+// With eight groups, groups 5 to 7 have hop count 3 behind a neighbor that
+// reports field 15, so they cost more than the candidates on the held port,
+// and one of them becomes the alternate whenever the input's slots hold it.
+// ADAPT_BIAS above ADAPT_HYST keeps every packet minimal at its head, so a
+// packet can leave nonminimally only by a move.
+constexpr uint32_t kAltDst   = 1;
+constexpr uint32_t kAltOther = 5;
+constexpr int kAltGap        = 24;
+
+static bool alt_other(uint32_t group) { return group >= kAltOther && group < 8; }
+
+static void alt_tables(Harness& h, const Topo& t) {
+  for (int b = 0; b < 2; ++b) {
+    for (uint32_t g = 0; g < 512; ++g) {
+      GroupEntry& e = h.cfg.bank[b].group[g];
+      e = GroupEntry();
+      e.port0 = uint8_t(alt_other(g) ? t.globals[1] : t.globals[0]);
+      e.valid0 = true;
+      e.hops = alt_other(g) ? 3 : 1;
+      e.known = true;
+    }
+  }
+}
+
+struct AltPacket {
+  int in_port = 0;
+  RouteResult minimal;
+  bool out = false;
+  uint64_t t_out = 0;
+  int out_port = -1;
+  int out_vc = -1;
+  Header head;
+};
+
+static void alt_phase(Harness& h, const Topo& t, uint32_t groups, int per_input,
+                      uint64_t hold_len) {
+  int held = t.globals[0];
+  int other = t.globals[1];
+  std::vector<int> inputs = {t.endpoints[0], t.locals[0]};
+  h.drain();
+  set_groups(h, groups, 0);
+  set_remote_field(h, other, groups > 3 ? 15 : 0);
+  uint64_t t0 = hold_port(h, held);
+
+  uint32_t nonmin_before[2], revised_before[2];
+  for (int i = 0; i < 2; ++i) {
+    nonmin_before[i] = h.read_ok(reg::port_reg(inputs[size_t(i)], reg::kCntNonmin));
+    revised_before[i] = h.read_ok(reg::port_reg(inputs[size_t(i)], reg::kCntRevised));
+  }
+  std::map<uint32_t, AltPacket> pkts;
+  h.sb.on_head_out = [&](const Expect& e, int port) {
+    auto it = pkts.find(e.id);
+    if (it == pkts.end()) return;
+    AltPacket& a = it->second;
+    a.out = true;
+    a.t_out = h.cycle;
+    a.out_port = port;
+    a.out_vc = e.rx_vc;
+    a.head = Header::unpack(e.rx_header);
+  };
+
+  // one packet per input every kAltGap cycles, so the Valiant slots refill
+  int sent = 0;
+  uint64_t release_at = t0 + hold_len;
+  while (h.cycle < release_at) {
+    if (sent < per_input && h.cycle % kAltGap == 0) {
+      for (int in : inputs) {
+        TxPacket p = adaptive_packet(h, in, kAltDst, sent & 1, h.rng.range(0, 8), false);
+        uint64_t head = p.flits[0].header();
+        if (adapt_point(h.cfg, in, p.vc, head) == kNotAdaptive)
+          error("testbench: packet from in %d is not adaptive", in);
+        AltPacket a;
+        a.in_port = in;
+        a.minimal = route(h.cfg, h.cfg.bank[h.cfg.selected], in, p.vc, head);
+        if (a.minimal.kind != RouteResult::kDeliver || a.minimal.out_port != held)
+          error("testbench: packet from in %d does not route minimally to out %d", in, held);
+        pkts[p.id] = a;
+        h.send(in, std::move(p));
+      }
+      ++sent;
+    }
+    h.step();
+  }
+
+  // during the hold: moves only, onto the other global port through group 3
+  int moved[2] = {0, 0};
+  int waiting[2] = {0, 0};
+  for (const auto& kv : pkts) {
+    const AltPacket& a = kv.second;
+    int i = a.in_port == inputs[0] ? 0 : 1;
+    if (!a.out) {
+      ++waiting[i];
+      continue;
+    }
+    ++moved[i];
+    if (groups == 3)
+      error("alt-same, %u groups: packet %u from in %d left on out %d vc %d during the hold, "
+            "with no alternate that differs from its route",
+            groups, kv.first, a.in_port, a.out_port, a.out_vc);
+    else if (a.out_port != other || !a.head.nonminimal || !alt_other(a.head.inter_group))
+      error("alt-same, %u groups: packet %u from in %d left on out %d vc %d nonmin %u inter %u "
+            "during the hold, expected its alternate on out %d through group %u to 7",
+            groups, kv.first, a.in_port, a.out_port, a.out_vc, a.head.nonminimal,
+            a.head.inter_group, other, kAltOther);
+  }
+  info("alt-same, %u groups: after %llu cycles at zero credits, in %d moved %d and kept %d, "
+       "in %d moved %d and kept %d",
+       groups, (unsigned long long)hold_len, inputs[0], moved[0], waiting[0], inputs[1],
+       moved[1], waiting[1]);
+  if (groups > 3)
+    for (int i = 0; i < 2; ++i)
+      if (moved[i] == 0)
+        error("alt-same, %u groups: no packet of in %d moved to its alternate", groups,
+              inputs[size_t(i)]);
+
+  release_port(h, held);
+  h.drain();
+  h.sb.on_head_out = nullptr;
+
+  // after the release: nothing moved onto the target it had
+  int nonmin[2] = {0, 0};
+  int minimal_out = 0, same_out = 0;
+  for (const auto& kv : pkts) {
+    const AltPacket& a = kv.second;
+    int i = a.in_port == inputs[0] ? 0 : 1;
+    if (!a.out) {
+      error("alt-same, %u groups: packet %u from in %d did not leave", groups, kv.first,
+            a.in_port);
+      continue;
+    }
+    if (a.head.nonminimal) ++nonmin[i];
+    bool on_route = a.out_port == a.minimal.out_port && a.out_vc == a.minimal.out_vc;
+    if (on_route && !a.head.nonminimal) ++minimal_out;
+    if (on_route && a.head.nonminimal) {
+      ++same_out;
+      error("alt-same, %u groups: packet %u from in %d left nonminimal on out %d vc %d, the "
+            "port and VC of its minimal route (inter %u, revised %u)",
+            groups, kv.first, a.in_port, a.out_port, a.out_vc, a.head.inter_group,
+            a.head.revised);
+    }
+  }
+  fprintf(stdout,
+          "alt-same: %u groups: %d packets moved during the hold, after the release %d left "
+          "minimal and %d nonminimally on the port and VC of their minimal route\n",
+          groups, moved[0] + moved[1], minimal_out, same_out);
+  for (int i = 0; i < 2; ++i) {
+    int in = inputs[size_t(i)];
+    uint32_t dn = h.read_ok(reg::port_reg(in, reg::kCntNonmin)) - nonmin_before[i];
+    uint32_t dr = h.read_ok(reg::port_reg(in, reg::kCntRevised)) - revised_before[i];
+    uint32_t want_revised = h.cfg.role[size_t(in)] == kLocal ? uint32_t(nonmin[i]) : 0;
+    if (dn != uint32_t(nonmin[i]) || dr != want_revised)
+      error("alt-same, %u groups: in %d CNT_NONMIN rose by %u and CNT_REVISED by %u, %d "
+            "packets left nonminimal",
+            groups, in, dn, dr, nonmin[i]);
+  }
+}
+
+void test_alt_same(Harness& h) {
+  Topo t = config_adaptive(h, 3, 0);
+  alt_tables(h, t);
+  if (h.cfg.adapt.bias <= h.cfg.adapt.hyst)
+    error("testbench: ADAPT_BIAS %u not above ADAPT_HYST %u", h.cfg.adapt.bias,
+          h.cfg.adapt.hyst);
+  h.start([&] { h.program_adaptive(); });
+  alt_phase(h, t, 3, 12, 1200);
+  alt_phase(h, t, 8, 16, 1500);
+  h.finish();
+}
+
 }  // namespace tb

@@ -49,6 +49,8 @@ void test_hold_window(Harness& h);
 void test_window_target(Harness& h);
 void test_window_deny(Harness& h);
 void test_window_mix(Harness& h);
+void test_long_head(Harness& h);
+void test_alt_same(Harness& h);
 
 namespace {
 
@@ -98,6 +100,8 @@ const Entry kTests[] = {
     {"window-target", test_window_target},
     {"window-deny", test_window_deny},
     {"window-mix", test_window_mix},
+    {"long-head", test_long_head},
+    {"alt-same", test_alt_same},
 };
 
 }  // namespace
