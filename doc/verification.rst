@@ -153,20 +153,22 @@ Coverage              coverage                            5400 s  the five unit
                                                                   entries
 Lint and elaboration  lint, elab                          3600 s
 Reference model       tb-model                            300 s
-TILE_DIM 2            39 top-level tests                  600 s   build-td2
+TILE_DIM 2            40 top-level tests                  600 s   build-td2
                                                                   (needs)
-TILE_DIM 2, adaptive  7 adaptive routing and congestion   600 s   build-td2
+TILE_DIM 2, adaptive  8 adaptive routing and congestion   600 s   build-td2
                       tests                                       (needs)
 ====================  ==================================  ======  ===============
 
-The 58 entries lint and elaborate the design (section 8), run the five unit
+The 60 entries lint and elaborate the design (section 8), run the five unit
 testbenches and the reference model self-test, and build the top-level
-testbench at TILE_DIM 2 for its 46 tests. These are directed and random, with
+testbench at TILE_DIM 2 for its 48 tests. These are directed and random, with
 errors, backpressure and resets under traffic, and include seed variants of
 random, in-down, out-down, credit-cross, credit-shared and window-mix. The
 request window is stressed by top2-hold-window, top2-window-target,
 top2-window-deny and top2-window-mix. The adaptive tests use one endpoint,
-one local and two global ports.
+one local and two global ports. top2-long-head and top2-alt-same check the
+claim of the tile switch and the choice of the alternate route
+(section 2.5).
 
 The entries of ``dv/tests_full.txt`` hold the TILE_DIM 8 and 4 builds and
 tests, which are not part of CI. They are listed in the following table in
@@ -180,6 +182,7 @@ verilate-td8       3000 s  alone               Verilator step of the
 build-td8          4800 s  verilate-td8        Compile of the full-size model
                            (needs)
 build-td4          2400 s                      TILE_DIM 4 build
+top8-directed      5400 s  build-td8 (needs)   Directed test, seed 1
 top8-smoke         1800 s  build-td8 (needs)   Smoke test, seed 1
 top4-directed      2400 s  build-td4 (needs)   Directed test, seed 1
 top4-smoke         900 s   build-td4 (needs)   Smoke test, seed 1
@@ -208,8 +211,8 @@ beyond the log, or the test fails.
 2.3 Tests past their target
 ---------------------------
 
-top4-directed and top8-directed are outside CI. top4-directed runs in
-``make test-full``. It passed with seed 1 in 92,552 cycles and 10.5 minutes
+top4-directed and top8-directed are outside CI and run in
+``make test-full``. top4-directed passed with seed 1 in 92,552 cycles and 10.5 minutes
 of CPU time (27 minutes of wall time on the loaded machine), against a target
 of 5 minutes. 15,226 of its 20,594 packets are dropped. Reading an entry
 takes about five cycles, because the data read and the pop must follow each
@@ -217,14 +220,15 @@ other, so the log sets a floor of about 70,000 cycles and the testbench alone
 cannot meet the target. Before all inputs sent at once, the test had not
 finished after 21 minutes of CPU time.
 
-top8-directed is in neither list and is run with
-``bash dv/tb/run.sh 8 directed 1``. The script builds the full-size model
-first when ``build/verif/td8`` holds none that is current, and that build
-must not run beside other large jobs (verilate-td8 in section 2.2). With
+top8-directed was run by hand with ``bash dv/tb/run.sh 8 directed 1`` before
+it was listed, because its full-size build must not run beside other large
+jobs (verilate-td8 in section 2.2) and its run is far past its target. With
 this testbench on the RTL before the ordered hold across a bank swap, the
 test passed with seed 1 in 21,440 cycles, 29.6 minutes of CPU time and
 43 minutes of wall time on the loaded machine, against its target of
-15 minutes.
+15 minutes. Its entry waits for build-td8 and starts first among the
+full-size tests, with a limit of 5400 s, about twice that wall time. The
+entry itself has not been run.
 
 2.4 Entry times
 ---------------
@@ -300,6 +304,8 @@ build-td8          42 min of wall time, 92 min  The same run
 build-td4          About 20 min of wall time,   A separate build on the loaded
                    19.6 min of CPU time         machine (the Implementation
                                                 document, section 4)
+top8-directed      43 min of wall time, 29.6    A run by hand, before the entry
+                   min of CPU time              was listed (section 2.3)
 top8-smoke         9.7 min of CPU time          A separate run on the model of
                                                 that ``.ci/run``
 top4-directed      9 min of wall time           The ``.ci/run`` on the earlier
@@ -316,6 +322,93 @@ check (about 65 minutes) and the coverage entry (about 30 minutes). The
 longest chain is unit-tile followed by the mutant check, which gives 20 to
 27 minutes of wall time on 8 idle cores. On 2 cores, where the runner takes
 one entry at a time, a run would take 90 to 100 minutes.
+
+2.5 Tile switch claim and alternate route
+-----------------------------------------
+
+top2-long-head checks the claim rule of the tile switch (the
+Microarchitecture document, section 3.7). Every port is an endpoint. In each
+phase one input of a tile row streams 1-flit packets to one output and class
+with no gap, and out_ready of that output is high one cycle in three, so the
+column buffer of the class stays full and gains room one flit at a time.
+After 600 cycles the other input of the row sends one 9-flit packet to the
+same output and class, and the stream goes on for 2,000 cycles after its
+head has entered. The four phases cover both local outputs of a tile, both
+classes, both tile rows and both local inputs. A phase fails on any of the
+conditions below.
+
+==============================  ==============================================
+Condition                       Reason
+==============================  ==============================================
+The long head has not left      Once it holds the claim, no packet of its
+when the stream stops           class starts on that output before it
+More than GNT_CAP + 8 stream    Only packets granted before the long packet
+packets leave after the long    can be ahead of it. The cap bounds those
+head has entered                granted before its request (one flit each),
+                                and 8 covers the older requests of the
+                                stream granted while it was routed and shown
+                                on its lane
+The long head leaves more than  COL_RET (4) for the return of the last flit
+29 cycles after the last        ahead of it, SWITCH_WAIT (18), 5 cycles from
+packet ahead of it              the start to the output register (section 4
+                                of the same document) and 2 cycles of
+                                out_ready low
+==============================  ==============================================
+
+top2-alt-same checks the alternate rule of the Interface Specification,
+section 5.5. The first global port is held at zero credits, and the
+endpoint input and the local input send adaptive packets to group 1, whose
+minimal route is that port. Groups 2 to 4 leave on the same port, so their
+candidates name the port and VC of the minimal route (G0 from both inputs).
+Groups 5 to 7 leave on the second global port with hop count 3, behind a
+neighbor that reports field 15, so they cost more than the candidates on
+the held port. ADAPT_BIAS is above ADAPT_HYST, so a candidate on the
+minimal port can never carry a packet at its head, and a packet leaves
+nonminimally only by a move. With three groups, group 2 is the only
+candidate and no packet may move while the port is held. With eight groups,
+at least one packet of each input must move during the hold, and every
+packet that moves must leave on the second global port through group 5, 6
+or 7. After the release every packet must have left, none nonminimally on
+the port and VC of its minimal route, and CNT_NONMIN of each input must rise
+by its packets that left nonminimally, as must CNT_REVISED of the local
+input. The reference model applies the same rule to every test. It leaves
+out a Valiant candidate on the only minimal port of a head while ADAPT_BIAS
+is above ADAPT_HYST, and ``dv/tb/model_test.cpp`` has cases for it.
+
+Both tests fail on the RTL of this release, which has neither rule, and
+were not run on RTL with the rules. They are not named in
+``dv/known_failures.txt``. The results with seeds 1 to 3 are listed in the
+following table.
+
+==============  ====  ======  ================================================
+Test            Seed  Result  Measured
+==============  ====  ======  ================================================
+top2-long-head  1     fail    In each phase the long packet left its input
+                              27 cycles after its head entered, then 1,094
+                              stream packets left before it, against a bound
+                              of 62. Its head left 3,283 to 3,285 cycles
+                              after it entered, 3 cycles after the backlog of
+                              the stopped stream.
+top2-long-head  2     fail    As seed 1, waits of 3,283 to 3,284 cycles
+top2-long-head  3     fail    As seed 1, waits of 3,283 to 3,285 cycles
+top2-alt-same   1     fail    With three groups no packet moved during the
+                              hold, and all 24 then left nonminimally
+                              through group 2 on the port and VC of their
+                              minimal route. With eight groups 18 packets
+                              moved to the second global port and the other
+                              14 left nonminimally on the held port.
+top2-alt-same   2     fail    As seed 1, with 14 and 18 of the 32 packets
+                              of the eight-group phase
+top2-alt-same   3     fail    As seed 1, with 12 and 20 of the 32 packets
+                              of the eight-group phase
+==============  ====  ======  ================================================
+
+With the rule in the reference model, top2-window-deny fails on the RTL of
+this release as well. Its background packets to groups on the second global
+port were moved onto Valiant routes through groups that leave on that same
+port, on the same VC. ADAPT_BIAS is 1023 in that test, so these heads could
+only have left so by a move. The other 46 top2 entries pass, which
+``make test`` with TEST_FILTER ``^top2-`` and JOBS 2 showed.
 
 3 Full-size runs
 ================
@@ -680,7 +773,10 @@ HOME on the development machine and on the RTL of this release (revision
 26 minutes of wall time and 148 minutes of CPU time. The layout of mr_route
 ran beside it for its first 19 minutes and the synthesis of mr_ibuf
 throughout, on two cores. Only documents and the layout settings of
-mr_route, which no entry reads, changed after it.
+mr_route, which no entry reads, changed after it. top2-long-head,
+top2-alt-same and the alternate rule of the reference model came later, and
+with them top2-long-head, top2-alt-same and top2-window-deny fail on that RTL
+(section 2.5).
 
 Before the TILE_DIM 8 and 4 entries moved to ``make test-full``, one
 ``.ci/run`` of the earlier list of 60 entries, in the same conditions, ended
@@ -697,6 +793,9 @@ The following were not run in this release:
 - ``make test-full`` as a whole on the present list,
 - the requirement figures of the README on the RTL with the rebuilt request
   window, and the full-size build of that RTL,
-- top8-directed on the RTL with the ordered hold, and any other full-size
-  test outside the perf targets,
+- top8-directed on the RTL with the ordered hold, as an entry of
+  ``make test-full`` or by hand, and any other full-size test outside the
+  perf targets,
+- top2-long-head, top2-alt-same and top2-window-deny on RTL with the claim
+  rule of the tile switch and the alternate rule,
 - a proof of the tile wait bounds above TILE_DIM 2.

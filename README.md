@@ -119,7 +119,7 @@ Every item below is open.
 | Unordered packets behind held ordered packets | Eight ordered packets held across a bank swap fill the window of their input VC, and later packets of that VC wait as long as out_ready holds the old output. top2-hold-window shows the wait (the Design Review, section 3, O3). |
 | Order across a change of path beyond the core | Packets of one flow that arrive on different inputs after an upstream path change cannot be ordered by the core, so software or the endpoints must let the old path drain first (the Interface Specification, section 5.4, and the Design Review, section 3, O4). |
 | Hierarchical block ports | Verilator 5.052 copies some unpacked array ports of a hierarchical block at the wrong word offset without a warning, so mr_col_load stays flat and build.sh stops on the fault (the Implementation document, section 3.2). |
-| Directed tests outside CI | top4-directed runs with make test-full and top8-directed is run by hand, as both exceed their time targets because the error log sets their pace (the Verification document, section 2.3). |
+| Directed tests outside CI | top4-directed and top8-directed run with make test-full, outside CI, as both exceed their time targets because the error log sets their pace (the Verification document, section 2.3). |
 | Layout incomplete | mr_vcsel, mr_tx, mr_ibuf_room and mr_ibuf_dispatch are routed with the current boundary timing, on the RTL before the rebuilt window, and mr_adapt, mr_rx and mr_route (at 30 % utilization) only with inputs timed from the ideal clock. The other units have not been run, and the mr_top netlist flow is set up but its synthesis did not finish, so make pnr does not pass (the Implementation document, sections 2.5 to 2.7). |
 
 ## Build and test
