@@ -387,8 +387,8 @@ top2-long-head  1     fail    In each phase the long packet left its input
                               27 cycles after its head entered, then 1,094
                               stream packets left before it, against a bound
                               of 62. Its head left 3,283 to 3,285 cycles
-                              after it entered, 3 cycles after the backlog of
-                              the stopped stream.
+                              after it entered, 3 cycles after the last
+                              packet of the stopped stream.
 top2-long-head  2     fail    As seed 1, waits of 3,283 to 3,284 cycles
 top2-long-head  3     fail    As seed 1, waits of 3,283 to 3,285 cycles
 top2-alt-same   1     fail    With three groups no packet moved during the
@@ -407,8 +407,8 @@ With the rule in the reference model, top2-window-deny fails on the RTL of
 this release as well. Its background packets to groups on the second global
 port were moved onto Valiant routes through groups that leave on that same
 port, on the same VC. ADAPT_BIAS is 1023 in that test, so these heads could
-only have left so by a move. The other 46 top2 entries pass, which
-``make test`` with TEST_FILTER ``^top2-`` and JOBS 2 showed.
+only have left so by a move. ``make test`` with TEST_FILTER ``^top2-`` and
+JOBS 2 passed the other 45 top2 entries.
 
 3 Full-size runs
 ================
