@@ -924,7 +924,6 @@ struct AltPacket {
   int in_port = 0;
   RouteResult minimal;
   bool out = false;
-  uint64_t t_out = 0;
   int out_port = -1;
   int out_vc = -1;
   Header head;
@@ -951,7 +950,6 @@ static void alt_phase(Harness& h, const Topo& t, uint32_t groups, int per_input,
     if (it == pkts.end()) return;
     AltPacket& a = it->second;
     a.out = true;
-    a.t_out = h.cycle;
     a.out_port = port;
     a.out_vc = e.rx_vc;
     a.head = Header::unpack(e.rx_header);
@@ -980,7 +978,7 @@ static void alt_phase(Harness& h, const Topo& t, uint32_t groups, int per_input,
     h.step();
   }
 
-  // during the hold: moves only, onto the other global port through group 3
+  // during the hold: moves only, onto the other global port
   int moved[2] = {0, 0};
   int waiting[2] = {0, 0};
   for (const auto& kv : pkts) {
