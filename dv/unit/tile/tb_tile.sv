@@ -15,6 +15,20 @@ module tb_tile;
   localparam int AGE_TOP = int'(AGE_MAX);
   localparam int MAX_ERRORS = 10;
 
+  // Long-head rounds: the claim bounds, and the column buffer return of a
+  // flit COL_RET cycles after its start, driven two cycles after the flit
+  // is seen on the channel
+  localparam int COL_RET = 4;
+  localparam int RET_LAG = COL_RET - 2;
+  localparam int SWITCH_WAIT = 2 * MAX_PKT_FLITS;
+  localparam int CLAIM_WAIT = 3 * MAX_PKT_FLITS + COL_RET - 1;
+  localparam int LONG_LIMIT = 400;
+  localparam int LONG_AGE = 300;
+  localparam int OTHER_AGE = 150;
+  localparam int MODE_CLOSE = 1;
+  localparam int MODE_STEADY = 2;
+  localparam int MODE_SLOW = 3;
+
   logic clk;
   logic rst_n;
 
@@ -179,6 +193,36 @@ module tb_tile;
   int           sw_wait           [ TILE_DIM] [   NUM_BUFS];
   int           sw_wait_pkt       [ TILE_DIM] [   NUM_BUFS];
 
+  // Heads at the front per local output, [0] for cycle c - 1, [1] for c - 2,
+  // and those of them that have waited there without room and so may hold
+  // the claim of their class
+  int           front_pkt         [        2] [   TILE_DIM] [NUM_BUFS];
+  int           claim_pkt         [        2] [   TILE_DIM] [NUM_BUFS];
+  int           roomless_pkt      [ NUM_BUFS];
+  bit           last_gap          [ TILE_DIM];
+
+  // Long-head rounds
+  int           long_mode;
+  bit           long_feed;
+  int           long_input;
+  int           long_cls;
+  int           long_out;
+  int           long_send_at;
+  bit           long_sent;
+  int           long_pkt;
+  int           long_front;
+  int           long_pick;
+  int           long_room_at;
+  int           long_start;
+  bit           long_done;
+  int           long_passes;
+  int           long_other_held;
+  int           long_other_starts;
+  int           long_bubbles;
+  int           long_room_steps;
+  bit           long_fits         [        2];
+  int           ret_due           [ TILE_DIM] [NUM_CLASSES] [       $];
+
   // Stimulus knobs
   bit           gen_on;
   bit           hold_grants;
@@ -231,6 +275,8 @@ module tb_tile;
   int           cov_gap;
   int           cov_room_block;
   int           cov_flits;
+  int           cov_claim_risk;
+  int           cov_long_other;
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -813,9 +859,6 @@ module tb_tile;
     int len;
     int flits;
     int age;
-    int level;
-    bit pool;
-    bit epoch;
     col = chance(other_pct) ? other_col() : COL;
     cls = $urandom_range(NUM_CLASSES - 1, 0);
     lo = pick_out();
@@ -833,8 +876,15 @@ module tb_tile;
     tx_col[i] = col;
     tx_cls[i] = cls;
     age = pick_age();
+    queue_packet(i, cls, lo, len, flits, age);
+  endtask
+
+  task automatic queue_packet(int i, int cls, int lo, int len, int flits, int age);
+    int level;
+    bit pool;
+    bit epoch;
     level = $urandom_range(3, 0);
-    pool = 1'($urandom);
+    pool  = 1'($urandom);
     epoch = 1'($urandom);
     for (int k = 0; k < flits; k++) begin
       mr_fab_flit_t flit;
@@ -862,7 +912,10 @@ module tb_tile;
       d_flit_valid[i] = 1'b0;
       d_flit[i]       = random_flit();
       d_flit_col[i]   = TILE_BITS'($urandom);
-      if (tx_q[i].size() == 0 && gen_on && chance(pkt_pct)) start_packet(i);
+      if (tx_q[i].size() == 0) begin
+        if (long_mode != 0) start_long_packet(i);
+        else if (gen_on && chance(pkt_pct)) start_packet(i);
+      end
       if (tx_q[i].size() > 0 && !chance(gap_pct)) begin
         mr_fab_flit_t flit;
         flit            = tx_q[i].pop_front();
@@ -890,12 +943,149 @@ module tb_tile;
     for (int lo = 0; lo < TILE_DIM; lo++) begin
       d_croom[lo] = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (col_fill[lo][c] > 0 && chance(drain_pct)) begin
+        bit give;
+        if (col_fill[lo][c] == 0) continue;
+        if (long_mode != 0) give = long_return(lo, c);
+        else give = chance(drain_pct);
+        if (give) begin
           d_croom[lo][c] = 1'b1;
           col_fill[lo][c]--;
           room_col[lo][c]++;
+          if (long_mode != 0) void'(ret_due[lo][c].pop_front());
         end
       end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Long-head rounds
+  // --------------------------------------------------------------------------
+  // The input long_input sends one 9-flit packet of class long_cls to local
+  // output long_out. Every other input streams 1-flit packets of that class
+  // to the same output, and in the close mode long_input also streams 2-flit
+  // packets of the other class there.
+  //
+  // The long packet is sent only when no head at the output has waited
+  // without room and its class has room for a few more 1-flit heads, and
+  // the 1-flit packets pause until then. No other head can then hold a
+  // claim when the long head reaches the front, so it is picked there.
+  task automatic start_long_packet(int i);
+    int cls;
+    int len;
+    int age;
+    bit is_long;
+    bit due;
+    if (!long_feed) return;
+    is_long = 1'b0;
+    due     = !long_sent && cyc >= long_send_at;
+    if (i != long_input) begin
+      if (due) return;
+      cls = long_cls;
+      len = 0;
+      age = $urandom_range(60, 0);
+    end else if (due && long_clear()) begin
+      cls     = long_cls;
+      len     = MAX_PKT_FLITS - 1;
+      age     = LONG_AGE;
+      is_long = 1'b1;
+    end else if (long_mode == MODE_CLOSE) begin
+      cls = 1 - long_cls;
+      len = 1;
+      age = OTHER_AGE;
+    end else begin
+      return;
+    end
+    if (room_in[i][cls] < len + 1) return;
+    if (is_long) begin
+      long_pkt  = next_pkt;
+      long_sent = 1'b1;
+    end
+    room_in[i][cls] -= len + 1;
+    tx_col[i]    = COL;
+    tx_cls[i]    = cls;
+    tx_refund[i] = 0;
+    queue_packet(i, cls, long_out, len, len + 1, age);
+  endtask
+
+  function automatic bit long_clear();
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      if (claim_pkt[0][long_out][b] >= 0) return 1'b0;
+    end
+    return room_col[long_out][long_cls] >= TILE_DIM + 2;
+  endfunction
+
+  // Every flit is returned COL_RET cycles after its start, except in the
+  // close mode for the class of the long packet until it starts. There the
+  // room is held at the long packet's length, and it reaches length + 1
+  // only while the output sends the last flit of another packet and a short
+  // head of the class waits with room. Without the claim that short head is
+  // the pick that starts in the next cycle, and it takes the room again.
+  function automatic bit long_return(int lo, int c);
+    int room;
+    bit waiting;
+    if (long_mode != MODE_CLOSE || !long_feed || lo != long_out || c != long_cls || long_start >= 0)
+      return ret_due[lo][c][0] <= cyc;
+    room    = room_col[lo][c];
+    waiting = long_front >= 0;
+    if (room < MAX_PKT_FLITS - 1) return 1'b1;
+    if (room > MAX_PKT_FLITS - 1) return 1'b0;
+    if (!waiting || !chan_open[lo] || chan_sent[lo] != chan_need[lo] - 1) return 1'b0;
+    for (int b = c; b < NUM_BUFS; b += NUM_CLASSES) begin
+      if (b != long_input * NUM_CLASSES + c && elig_pkt[0][lo][b] >= 0) begin
+        long_room_steps++;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Starts on long_out in cycle c - 1 while the long head waits. The long
+  // head is the oldest head of the output and is picked in its first cycle
+  // at the front, where it takes the claim unless it has room. From the
+  // next cycle no other head of its class may start, and a head of the
+  // other class that is eligible in two cycles in a row while the long head
+  // has no room must start in the second.
+  task automatic check_long_start(bit started, int start_buf, int start_pkt);
+    if (!long_sent || long_front < 0 || long_start >= 0) return;
+    if (started && start_pkt == long_pkt) begin
+      long_start = cyc - 1;
+      return;
+    end
+    if (long_pick < 0) return;
+    if (started && cyc - 1 >= long_pick + 1) begin
+      if (start_buf % NUM_CLASSES == long_cls) long_passes++;
+      else long_other_starts++;
+    end
+    if (last_gap[long_out] && long_room_at >= 0) long_bubbles++;
+    if (cyc - 2 >= long_pick + 1 && !long_fits[0] && !long_fits[1] && was_free[long_out]) begin
+      for (int b = 1 - long_cls; b < NUM_BUFS; b += NUM_CLASSES) begin
+        if (elig_pkt[1][long_out][b] >= 0 && elig_pkt[0][long_out][b] == elig_pkt[1][long_out][b])
+        begin
+          cov_long_other++;
+          if (!started || start_buf % NUM_CLASSES == long_cls) long_other_held++;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Room of the long packet's class in S(c), the first cycle at the front,
+  // which is the cycle of the pick when no other head may hold a claim, and
+  // the first cycle with room after the pick
+  task automatic check_long_room();
+    int b;
+    long_fits[1] = long_fits[0];
+    long_fits[0] = room_col[long_out][long_cls] >= MAX_PKT_FLITS;
+    if (!long_sent || long_start >= 0) return;
+    b = long_input * NUM_CLASSES + long_cls;
+    if (long_front < 0 && buf_q[b].size() > 0 && buf_q[b][0].pkt == long_pkt) begin
+      long_front = buf_q[b][0].since;
+      long_pick  = cyc;
+      for (int other = 0; other < NUM_BUFS; other++) begin
+        if (other != b && claim_pkt[0][long_out][other] >= 0) long_pick = -1;
+      end
+    end else if (long_pick >= 0 && long_room_at < 0 && long_fits[0]) begin
+      long_room_at = cyc;
     end
   endtask
 
@@ -914,9 +1104,13 @@ module tb_tile;
 
     // Flits that left the row buffers in the cycle before
     for (int lo = 0; lo < TILE_DIM; lo++) begin
-      started[lo] = 1'b0;
+      started[lo]  = 1'b0;
+      last_gap[lo] = 1'b0;
       if (!o_cflit_valid[lo]) begin
-        if (chan_open[lo]) cov_gap++;
+        if (chan_open[lo]) begin
+          cov_gap++;
+          last_gap[lo] = 1'b1;
+        end
         continue;
       end
       begin
@@ -973,6 +1167,14 @@ module tb_tile;
         chan_sent[lo]++;
         cov_flits++;
         col_fill[lo][cls]++;
+        if (long_mode != 0) begin
+          int due;
+          due = cyc + RET_LAG;
+          if (long_mode == MODE_SLOW && ret_due[lo][cls].size() > 0) begin
+            due = (due > ret_due[lo][cls][$] + 2) ? due : ret_due[lo][cls][$] + 2;
+          end
+          ret_due[lo][cls].push_back(due);
+        end
         if (col_fill[lo][cls] > COL_BUF_FLITS) begin
           fail($sformatf(
                "output %0d: column buffer of class %0d holds %0d flits", lo, cls, col_fill[lo][cls]
@@ -982,6 +1184,7 @@ module tb_tile;
           fail($sformatf("output %0d: packet %0d longer than its room", lo, entry.pkt));
         end
         if (want.tail) begin
+          if (entry.pkt == long_pkt) long_done = 1'b1;
           if (chan_sent[lo] < chan_need[lo]) cov_short++;
           room_col[lo][cls] += chan_need[lo] - chan_sent[lo];
           chan_open[lo] = 1'b0;
@@ -1010,13 +1213,25 @@ module tb_tile;
     end
 
     // Service rules for the starts in cycle c - 1
+    // A head that holds the claim of its class keeps the other heads of that
+    // class from being eligible, and once it has room it is the only one
+    // picked. The model cannot see the claim, so a rule that a claim could
+    // change is left out while a head that may hold one is at the front.
     for (int lo = 0; lo < TILE_DIM; lo++) begin
       int n1;
       int n2;
-      n1 = 0;
-      n2 = 0;
+      int lone;
+      bit risk;
+      n1   = 0;
+      n2   = 0;
+      lone = -1;
+      risk = claim_risk(lo, 0, -1) || claim_risk(lo, 1, -1);
+      if (risk) cov_claim_risk++;
       for (int b = 0; b < NUM_BUFS; b++) begin
-        if (elig_pkt[0][lo][b] >= 0) n1++;
+        if (elig_pkt[0][lo][b] >= 0) begin
+          n1++;
+          lone = b;
+        end
         if (elig_pkt[1][lo][b] >= 0) n2++;
       end
       if (started[lo]) begin
@@ -1031,6 +1246,7 @@ module tb_tile;
             if (other == b || elig_pkt[1][lo][other] < 0 ||
                 elig_pkt[0][lo][other] != elig_pkt[1][lo][other])
               continue;
+            if (may_claim(lo, start_pkt[lo]) || held(lo, other, 1)) continue;
             cov_contest++;
             if (elig_age[1][lo][other] > elig_age[1][lo][b]) begin
               fail($sformatf(
@@ -1047,10 +1263,13 @@ module tb_tile;
               cov_sw_tie++;
             end
           end
-        end else begin
+        end else if (front_pkt[1][lo][b] != start_pkt[lo]) begin
+          // A head that was at the front without room may have been picked
+          // then and take its start now, so only a new arrival is held to
+          // the lone start.
           for (int other = 0; other < NUM_BUFS; other++) begin
-            if (other != b && elig_pkt[0][lo][other] >= 0 &&
-                elig_age[0][lo][other] > elig_age[0][lo][b]) begin
+            if (other == b || elig_pkt[0][lo][other] < 0 || held(lo, other, 0)) continue;
+            if (elig_age[0][lo][other] > elig_age[0][lo][b]) begin
               fail($sformatf(
                    "output %0d: new packet %0d started before older packet %0d",
                    lo,
@@ -1062,13 +1281,13 @@ module tb_tile;
           if (n1 == 1) cov_lone_arrival++;
         end
       end
-      if (was_free[lo] && n1 == 1) begin
+      if (was_free[lo] && n1 == 1 && !held(lo, lone, 0)) begin
         cov_rule_lone++;
         if (!started[lo]) begin
           fail($sformatf("output %0d: lone eligible head not on the channel within one cycle", lo));
         end
       end
-      if (was_free[lo] && !had_head[lo] && n2 > 0) begin
+      if (was_free[lo] && !had_head[lo] && n2 > 0 && !risk) begin
         cov_rule_idle++;
         if (!started[lo]) begin
           fail($sformatf("output %0d: channel idle while a head was eligible for two cycles", lo));
@@ -1084,7 +1303,9 @@ module tb_tile;
             sw_wait_pkt[lo][b] = p;
             sw_wait[lo][b]     = 0;
           end
-          if (started[lo] && start_buf[lo] != b) begin
+          if (claim_risk(lo, 0, p) || claim_risk(lo, 1, p)) begin
+            sw_wait[lo][b] = 0;
+          end else if (started[lo] && start_buf[lo] != b) begin
             sw_wait[lo][b]++;
             if (sw_wait[lo][b] > cov_sw_wait_max) cov_sw_wait_max = sw_wait[lo][b];
             if (sw_wait[lo][b] > NUM_BUFS - 1) begin
@@ -1098,6 +1319,9 @@ module tb_tile;
           sw_wait[lo][b]     = 0;
         end
       end
+
+      if (long_mode != 0 && lo == long_out)
+        check_long_start(started[lo], start_buf[lo], start_pkt[lo]);
 
       was_free[lo] = !chan_open[lo];
       had_head[lo] = started[lo];
@@ -1131,23 +1355,57 @@ module tb_tile;
 
     for (int lo = 0; lo < TILE_DIM; lo++) begin
       for (int b = 0; b < NUM_BUFS; b++) begin
-        elig_pkt[1][lo][b] = elig_pkt[0][lo][b];
-        elig_age[1][lo][b] = elig_age[0][lo][b];
-        elig_pkt[0][lo][b] = -1;
-        elig_age[0][lo][b] = 0;
+        elig_pkt[1][lo][b]  = elig_pkt[0][lo][b];
+        elig_age[1][lo][b]  = elig_age[0][lo][b];
+        front_pkt[1][lo][b] = front_pkt[0][lo][b];
+        claim_pkt[1][lo][b] = claim_pkt[0][lo][b];
+        elig_pkt[0][lo][b]  = -1;
+        elig_age[0][lo][b]  = 0;
+        front_pkt[0][lo][b] = -1;
+        claim_pkt[0][lo][b] = -1;
         if (buf_q[b].size() > 0 && buf_q[b][0].flit.head && int'(buf_q[b][0].flit.lout) == lo) begin
           buf_entry_t entry;
           entry = buf_q[b][0];
+          front_pkt[0][lo][b] = entry.pkt;
           if (room_col[lo][b%NUM_CLASSES] >= int'(entry.flit.length) + 1) begin
             elig_pkt[0][lo][b] = entry.pkt;
             elig_age[0][lo][b] = sat_age(int'(entry.flit.age) + cyc - entry.since);
           end else begin
+            roomless_pkt[b] = entry.pkt;
             cov_room_block++;
           end
+          if (roomless_pkt[b] == entry.pkt) claim_pkt[0][lo][b] = entry.pkt;
         end
       end
     end
+    if (long_mode != 0) check_long_room();
   endtask
+
+  // A head that may hold the claim of class cls on output lo in cycle c - 1
+  // or c - 2, other than the packet named
+  function automatic bit claim_risk(int lo, int cls, int except);
+    for (int h = 0; h < 2; h++) begin
+      for (int b = cls; b < NUM_BUFS; b += NUM_CLASSES) begin
+        if (claim_pkt[h][lo][b] >= 0 && claim_pkt[h][lo][b] != except) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The eligible head of buffer b in cycle c - 1 (h = 0) or c - 2 (h = 1)
+  // may be kept back by the claim of another head of its class
+  function automatic bit held(int lo, int b, int h);
+    return claim_risk(lo, b % NUM_CLASSES, elig_pkt[h][lo][b]);
+  endfunction
+
+  function automatic bit may_claim(int lo, int pkt);
+    for (int h = 0; h < 2; h++) begin
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        if (claim_pkt[h][lo][b] == pkt) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // ==========================================================================
   // Grant return arbiter contract
@@ -1223,6 +1481,112 @@ module tb_tile;
     end
   endtask
 
+  task automatic tick();
+    @(negedge clk);
+    cyc++;
+    step();
+  endtask
+
+  // One long packet against the short stream. A round fails when the long
+  // head is passed by its class after its first pick, starts later than its
+  // bound or holds back the other class.
+  int long_worst_front[MODE_SLOW+1];
+  int long_worst_room [MODE_SLOW+1];
+  int long_steps_all;
+
+  task automatic long_round(int mode, int round);
+    string name;
+    string bad;
+    int    begin_cyc;
+    bit    in_time;
+    int    room_at;
+    int    wait_front;
+    int    wait_pick;
+    int    wait_room;
+
+    long_mode         = mode;
+    long_feed         = 1'b1;
+    long_input        = round % TILE_DIM;
+    long_cls          = (round / 2) % NUM_CLASSES;
+    long_out          = (round + 1) % TILE_DIM;
+    long_send_at      = cyc + 30;
+    long_sent         = 1'b0;
+    long_pkt          = -1;
+    long_front        = -1;
+    long_pick         = -1;
+    long_room_at      = -1;
+    long_start        = -1;
+    long_done         = 1'b0;
+    long_passes       = 0;
+    long_other_held   = 0;
+    long_other_starts = 0;
+    long_bubbles      = 0;
+    long_room_steps   = 0;
+    long_fits[0]      = 1'b0;
+    long_fits[1]      = 1'b0;
+    case (mode)
+      MODE_CLOSE: name = "long close";
+      MODE_STEADY: name = "long steady";
+      default: name = "long slow";
+    endcase
+    $display("phase %-8s from cycle %0d, input %0d class %0d output %0d", name, cyc, long_input,
+             long_cls, long_out);
+
+    // Stream until the long head starts or its limit runs out
+    begin_cyc = cyc;
+    while (long_start < 0 && (long_front < 0 || cyc - long_front < LONG_LIMIT) &&
+           cyc - begin_cyc < LONG_LIMIT + 200) begin
+      tick();
+    end
+    in_time   = long_start >= 0;
+    long_feed = 1'b0;
+    while (!long_done && cyc - begin_cyc < 2 * LONG_LIMIT + 400) tick();
+
+    // Waits and bounds
+    room_at    = (long_room_at >= 0) ? long_room_at : long_pick;
+    wait_front = long_start - long_front;
+    wait_pick  = long_start - long_pick;
+    wait_room  = long_start - room_at - long_bubbles;
+    $display("  packet %0d: front %0d, pick %0d, room %0d, start %0d", long_pkt, long_front,
+             long_pick, long_room_at, long_start);
+    $display("  waits: %0d cycles from the front, %0d from the pick, %0d from room", wait_front,
+             wait_pick, wait_room);
+    $display("  starts in between: %0d of its class, %0d of the other class, %0d room steps",
+             long_passes, long_other_starts, long_room_steps);
+    if (long_start >= 0) begin
+      if (wait_front > long_worst_front[mode]) long_worst_front[mode] = wait_front;
+      if (wait_room > long_worst_room[mode]) long_worst_room[mode] = wait_room;
+    end
+    long_steps_all += long_room_steps;
+
+    bad = "";
+    if (long_front < 0 || !long_done) begin
+      bad = ", never reached the channel";
+    end else if (long_pick < 0) begin
+      bad = ", another head might hold a claim when it reached the front";
+    end else if (!in_time) begin
+      bad = $sformatf(", did not start within %0d cycles", LONG_LIMIT);
+    end
+    if (long_passes > 0) begin
+      bad = {bad, $sformatf(", passed by %0d packets of its class after its pick", long_passes)};
+    end
+    if (in_time && wait_room > SWITCH_WAIT) begin
+      bad = {bad, $sformatf(", started %0d cycles after room, bound %0d", wait_room, SWITCH_WAIT)};
+    end
+    if (mode == MODE_STEADY && in_time && wait_pick > CLAIM_WAIT) begin
+      bad = {
+        bad, $sformatf(", started %0d cycles after its pick, bound %0d", wait_pick, CLAIM_WAIT)
+      };
+    end
+    if (long_other_held > 0) begin
+      bad = {bad, $sformatf(", held the other class back %0d times", long_other_held)};
+    end
+    if (bad != "") fail($sformatf("output %0d: long packet %0d%s", long_out, long_pkt, bad));
+
+    for (int k = 0; k < 2000 && !settled(); k++) tick();
+    long_mode = 0;
+  endtask
+
   task automatic set_knobs(int req, int grant, int pkt, int gap, int drain, int short_share,
                            int len, int age, int hot);
     gen_on      = 1'b1;
@@ -1282,12 +1646,16 @@ module tb_tile;
         col_fill[k][c] = 0;
       end
       for (int b = 0; b < NUM_BUFS; b++) begin
-        elig_pkt[0][k][b] = -1;
-        elig_pkt[1][k][b] = -1;
-        elig_age[0][k][b] = 0;
-        elig_age[1][k][b] = 0;
-        sw_wait[k][b]     = 0;
-        sw_wait_pkt[k][b] = -1;
+        front_pkt[0][k][b] = -1;
+        front_pkt[1][k][b] = -1;
+        claim_pkt[0][k][b] = -1;
+        claim_pkt[1][k][b] = -1;
+        elig_pkt[0][k][b]  = -1;
+        elig_pkt[1][k][b]  = -1;
+        elig_age[0][k][b]  = 0;
+        elig_age[1][k][b]  = 0;
+        sw_wait[k][b]      = 0;
+        sw_wait_pkt[k][b]  = -1;
       end
       d_req_valid[k]  = 1'b0;
       d_req[k]        = '0;
@@ -1298,10 +1666,23 @@ module tb_tile;
       d_cgnt[k]       = '0;
       d_croom[k]      = '0;
     end
-    other_pct   = 8;
-    two_pct     = 50;
-    cancel_pct  = 0;
-    grant_delay = 0;
+    for (int b = 0; b < NUM_BUFS; b++) roomless_pkt[b] = -1;
+    for (int mode = 0; mode <= MODE_SLOW; mode++) begin
+      long_worst_front[mode] = 0;
+      long_worst_room[mode]  = 0;
+    end
+    long_steps_all = 0;
+    long_mode      = 0;
+    long_feed      = 1'b0;
+    long_sent      = 1'b0;
+    long_pkt       = -1;
+    long_input     = 0;
+    long_cls       = 0;
+    long_out       = 0;
+    other_pct      = 8;
+    two_pct        = 50;
+    cancel_pct     = 0;
+    grant_delay    = 0;
     set_knobs(0, 0, 0, 0, 0, 0, 0, 0, 0);
     gen_on = 1'b0;
 
@@ -1370,6 +1751,15 @@ module tb_tile;
     end
     run_phase("idle", 10);
 
+    // Long heads against a stream of short ones, at the bounds of the tile
+    // switch claim
+    set_knobs(0, 100, 0, 0, 100, 0, 0, 0, 0);
+    gen_on = 1'b0;
+    for (int mode = MODE_CLOSE; mode <= MODE_SLOW; mode++) begin
+      for (int round = 0; round < 4; round++) long_round(mode, round);
+    end
+    run_phase("idle", 10);
+
     // Everything returned
     if (!settled()) fail("traffic did not drain");
     for (int k = 0; k < TILE_DIM; k++) begin
@@ -1421,6 +1811,14 @@ module tb_tile;
     require("channel bubbles", cov_gap, 20);
     require("heads held for room", cov_room_block, 20);
     require("grant return picks passed over", cov_vc_arb_passed, 20);
+    require("cycles with a possible claim", cov_claim_risk, 20);
+    require("other class beside a claim", cov_long_other, 4);
+    require("room steps against long heads", long_steps_all, 4);
+    $display("  %-28s %0d and %0d cycles", "close: worst front, room",
+             long_worst_front[MODE_CLOSE], long_worst_room[MODE_CLOSE]);
+    $display("  %-28s %0d cycles", "steady: worst front", long_worst_front[MODE_STEADY]);
+    $display("  %-28s %0d and %0d cycles", "slow: worst front, room", long_worst_front[MODE_SLOW],
+             long_worst_room[MODE_SLOW]);
 
     if (errors != 0) $fatal(1, "tb_tile: %0d errors", errors);
     $display("PASS tb_tile TILE_DIM=%0d", TILE_DIM);
