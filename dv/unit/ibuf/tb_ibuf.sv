@@ -166,6 +166,21 @@ module tb_ibuf;
   int cov_moved_sent;
   int cov_local_move;
 
+  // move reads: wait starts of denied moves for the bound at the ports, and
+  // the round-robin read model of the denial stream
+  int p_deny_cyc         [   MAX_PKTS];
+  bit deny_hold;
+  int move_start_q       [          $];
+  int port_pulses;
+  int port_due;
+  bit rr_on;
+  int rr_start           [   NUM_TAGS];
+  bit rr_wait            [int];
+  int rr_last            [   NUM_TAGS];
+  int rr_read            [int];
+  int rr_pulse_q         [          $];
+  int rr_reads;
+
   // scoreboard
   int key_q              [   NUM_KEYS] [      $];
   int bus_id;
@@ -311,6 +326,7 @@ module tb_ibuf;
     p_movable[id]     = 1'b0;
     p_cancel_cyc[id]  = -1;
     p_move_cyc[id]    = -10;
+    p_deny_cyc[id]    = -1;
     p_requested[id]   = 1'b0;
     p_granted[id]     = 1'b0;
     p_gdrop[id]       = 1'b0;
@@ -405,6 +421,9 @@ module tb_ibuf;
       deny_q[c].delete();
       deny_at[c].delete();
     end
+    move_start_q.delete();
+    port_pulses = 0;
+    port_due    = 0;
   endtask
 
   // --------------------------------------------------------------------------
@@ -449,7 +468,7 @@ module tb_ibuf;
       c = int'(req.out_port) % TILE_DIM;
       target_q[target].delete(pos);
       deny_q[c].push_back(id);
-      deny_at[c].push_back(cyc + urand(1, 8));
+      deny_at[c].push_back(deny_hold ? 32'h7fff_ffff : cyc + urand(1, 8));
     end else begin
       cov_cancel_kept++;
     end
@@ -730,6 +749,87 @@ module tb_ibuf;
   endtask
 
   // --------------------------------------------------------------------------
+  // Move reads
+  // --------------------------------------------------------------------------
+  // A move whose wait starts in cycle s is read by s + NUM_TAGS - 1, and its
+  // move_nonmin pulse follows two cycles after the read. Only denied moves
+  // are counted here. A move without a request adds a pulse that is not
+  // expected, so the count can fall short only through a late read.
+  task automatic check_move_reads();
+    if (cfg.move_nonmin) port_pulses++;
+    while (move_start_q.size() != 0 && move_start_q[0] + NUM_TAGS + 1 <= cyc) begin
+      void'(move_start_q.pop_front());
+      port_due++;
+    end
+    if (port_pulses < port_due)
+      $fatal(
+          1,
+          "tb_ibuf: cycle %0d %0d moves are past their read bound with %0d move pulses",
+          cyc,
+          port_due,
+          port_pulses
+      );
+    if (rr_on) rr_step();
+  endtask
+
+  // Round-robin read order. The read pointer at the start of a run is not
+  // known, so the model follows every start value at once.
+  task automatic rr_clear();
+    for (int h = 0; h < NUM_TAGS; h++) begin
+      rr_last[h] = h;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        rr_wait[rr_key(h, t)] = 1'b0;
+        rr_read[rr_key(h, t)] = -1;
+      end
+    end
+    rr_pulse_q.delete();
+    rr_pulse_q.push_back(0);
+    rr_pulse_q.push_back(0);
+    rr_reads = 0;
+  endtask
+
+  function automatic int rr_key(input int start_value, input int tag);
+    return start_value * NUM_TAGS + tag;
+  endfunction
+
+  task automatic rr_add(input int tag, input int start);
+    rr_start[tag] = start;
+    for (int h = 0; h < NUM_TAGS; h++) rr_wait[rr_key(h, tag)] = 1'b1;
+  endtask
+
+  // A read is made in every cycle in which a move waits, and its pulse is
+  // due two cycles later.
+  task automatic rr_step();
+    int read_now;
+    int want;
+    read_now = 0;
+    for (int h = 0; h < NUM_TAGS; h++) begin
+      for (int k = 1; k <= NUM_TAGS; k++) begin
+        int t;
+        t = (rr_last[h] + k) % NUM_TAGS;
+        if (rr_wait[rr_key(h, t)] && rr_start[t] <= cyc) begin
+          rr_wait[rr_key(h, t)] = 1'b0;
+          rr_last[h]            = t;
+          rr_read[rr_key(h, t)] = cyc;
+          read_now              = 1;
+          break;
+        end
+      end
+    end
+    rr_reads += read_now;
+    rr_pulse_q.push_back(read_now);
+    want = rr_pulse_q.pop_front();
+    if (int'(cfg.move_nonmin) != want)
+      $fatal(
+          1,
+          "tb_ibuf: cycle %0d move_nonmin %0b, a read %0s two cycles before",
+          cyc,
+          cfg.move_nonmin,
+          (want != 0) ? "was due" : "had no waiting move"
+      );
+  endtask
+
+  // --------------------------------------------------------------------------
   // Stall report
   // --------------------------------------------------------------------------
   task automatic dump_state();
@@ -888,6 +988,7 @@ module tb_ibuf;
       if (cfg.ibuf_ev.valid) ev_seen[cfg.ibuf_ev.code][cfg.ibuf_ev.vc]++;
       if (cfg.move_nonmin) n_strobe++;
       if (cfg.move_revised) n_strobe_rev++;
+      check_move_reads();
       if (row.req_valid) take_request(row.req);
       if (row.flit_valid) take_flit(row.flit, row.flit_col);
 
@@ -981,6 +1082,9 @@ module tb_ibuf;
           grant.deny = 1'b1;
           answer(id, cyc + 1);
           move_packet(id);
+          p_deny_cyc[id] = cyc + 1;
+          move_start_q.push_back(cyc + 2);
+          if (rr_on) rr_add(p_tag[id], cyc + 2);
           cov_deny++;
           row.gnt_valid[c] <= 1'b1;
           row.gnt[c]       <= grant;
@@ -1382,6 +1486,191 @@ module tb_ibuf;
              name, limit, count, n_moves - moves_before, cov_local_move - local_before);
   endtask
 
+  // Denials on the low tags in falling tag order, one per tile column and
+  // cycle, while two packets of the top VC wait for their moves among them.
+  // The low packets move to a target that four packets without an
+  // alternate keep full, so the request bus is free for the top VC and its
+  // packets request again three cycles after their reads.
+  task automatic phase_deny_stream(input string name, input int limit);
+    int blockers[$];
+    int low[$];
+    int probes[$];
+    int order[$];
+    int targets[$];
+    int block_target;
+    int probe_alt[2];
+    int start;
+    int first;
+    int n;
+    settings(0, 1, 1, 0, 0, 100);
+    timeout             = limit;
+    cfg.reroute_timeout = TIMEOUT_BITS'(limit);
+    deny_pct            = 100;
+    deny_hold           = 1'b1;
+    grant_en            = 1'b0;
+    drain_en            = 1'b1;
+    block_target        = target_of(NUM_PORTS - 1, 3);
+    probe_alt[0]        = target_of(NUM_PORTS - 1, 5);
+    probe_alt[1]        = target_of(NUM_PORTS - 2, 6);
+    for (int t = 0; t < NUM_TARGETS; t++) begin
+      if (t != block_target && t != probe_alt[0] && t != probe_alt[1]) targets.push_back(t);
+    end
+
+    // Slot of the block target full
+    for (int k = 0; k < REQ_SLOT_DEPTH; k++) begin
+      int id;
+      id = add_pkt(6, 0, 1, KIND_NORMAL, 0, block_target / NUM_VCS, block_target % NUM_VCS);
+      p_has_alt[id] = 1'b0;
+      p_ordered[id] = 1'b0;
+      blockers.push_back(id);
+    end
+    start = cyc;
+    foreach (blockers[k]) begin
+      while (!p_requested[blockers[k]]) begin
+        if (cyc - start > 500) $fatal(1, "tb_ibuf: %s blockers did not request", name);
+        wait_cycles(1);
+      end
+    end
+
+    // Low VCs full, then the top VC
+    n = 0;
+    for (int v = 0; v < 6; v++) begin
+      for (int k = 0; k < WINDOW_K; k++) begin
+        int id;
+        int t;
+        t = targets[n%targets.size()];
+        n++;
+        id = add_pkt(v, 0, 1, KIND_NORMAL, 0, t / NUM_VCS, t % NUM_VCS);
+        p_has_alt[id] = 1'b1;
+        p_ordered[id] = 1'b0;
+        p_alt_port[id] = block_target / NUM_VCS;
+        p_alt_ovc[id] = block_target % NUM_VCS;
+        low.push_back(id);
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      int id;
+      int t;
+      t = targets[n%targets.size()];
+      n++;
+      id = add_pkt(NUM_VCS - 1, 0, 1, KIND_NORMAL, 0, t / NUM_VCS, t % NUM_VCS);
+      p_has_alt[id] = 1'b1;
+      p_ordered[id] = 1'b0;
+      p_alt_port[id] = probe_alt[k] / NUM_VCS;
+      p_alt_ovc[id] = probe_alt[k] % NUM_VCS;
+      probes.push_back(id);
+    end
+
+    // Every request cancelled, every denial held
+    start = cyc;
+    foreach (low[k]) begin
+      while (p_cancel_cyc[low[k]] < 0) begin
+        if (cyc - start > 2000) $fatal(1, "tb_ibuf: %s low packets were not cancelled", name);
+        wait_cycles(1);
+      end
+    end
+    foreach (probes[k]) begin
+      while (p_cancel_cyc[probes[k]] < 0) begin
+        if (cyc - start > 2000) $fatal(1, "tb_ibuf: %s top packets were not cancelled", name);
+        wait_cycles(1);
+      end
+    end
+    wait_cycles(4);
+
+    // Stream: the low ones in falling tag order, two per cycle from the two
+    // tile columns, the first top packet with the first denial and the
+    // second in the middle
+    low.rsort() with (p_tag[item]);
+    order = low;
+    order.insert(order.size() / 2, probes[1]);
+    order.insert(0, probes[0]);
+    n = 0;
+    for (int c = 0; c < TILE_DIM; c++) begin
+      n += deny_q[c].size();
+      deny_q[c].delete();
+      deny_at[c].delete();
+    end
+    if (n != order.size())
+      $fatal(1, "tb_ibuf: %s holds %0d denials for %0d packets", name, n, order.size());
+    rr_clear();
+    rr_on = 1'b1;
+    first = cyc + 4;
+    foreach (order[k]) begin
+      int c;
+      c = p_port[order[k]] % TILE_DIM;
+      deny_at[c].push_back((deny_q[c].size() == 0) ? first : deny_at[c][$] + 1);
+      deny_q[c].push_back(order[k]);
+    end
+    deny_hold = 1'b0;
+
+    // Every move read, then the top packets request on their alternates
+    start = cyc;
+    while (rr_reads < order.size() || !p_moved[probes[0]] || !p_requested[probes[0]]
+           || !p_moved[probes[1]] || !p_requested[probes[1]]) begin
+      if (cyc - start > order.size() + 2 * NUM_TAGS + 20)
+        $fatal(1, "tb_ibuf: %s moves not all read or requested again", name);
+      wait_cycles(1);
+    end
+    wait_cycles(4);
+    rr_on = 1'b0;
+
+    // Read cycle of each top packet, three cycles before its request
+    n = 0;
+    foreach (probes[k]) begin
+      int id;
+      int wait_start;
+      int read_at;
+      int turn_first;
+      int turn_last;
+      id         = probes[k];
+      wait_start = p_deny_cyc[id] + 1;
+      read_at    = p_req_cyc[id] - 3;
+      turn_first = cyc;
+      turn_last  = 0;
+      for (int h = 0; h < NUM_TAGS; h++) begin
+        int at;
+        at = rr_read[rr_key(h, p_tag[id])];
+        if (at < turn_first) turn_first = at;
+        if (at > turn_last) turn_last = at;
+      end
+      $display(
+          "tb_ibuf: %s: tag %0d denied in cycle %0d, read by cycle %0d, waited %0d cycles, round-robin turn after %0d to %0d, bound %0d",
+          name, p_tag[id], p_deny_cyc[id], read_at, read_at - wait_start, turn_first - wait_start,
+          turn_last - wait_start, NUM_TAGS - 1);
+      if (!p_moved[id] || p_req_cyc[id] <= p_deny_cyc[id]) begin
+        $display("tb_ibuf: %s: tag %0d did not request on its alternate", name, p_tag[id]);
+        n++;
+      end else if (read_at - wait_start > NUM_TAGS - 1) begin
+        $display("tb_ibuf: %s: tag %0d read past its bound", name, p_tag[id]);
+        n++;
+      end else if (read_at > turn_last) begin
+        $display("tb_ibuf: %s: tag %0d read %0d cycles after its round-robin turn", name,
+                 p_tag[id], read_at - turn_last);
+        n++;
+      end
+    end
+    if (n != 0) $fatal(1, "tb_ibuf: %s: %0d moves of the top VC read late", name, n);
+
+    grant_en = 1'b1;
+    wait_quiet(name, 20000);
+    timeout             = 0;
+    cfg.reroute_timeout = '0;
+    deny_pct            = 0;
+    wait_cycles(2 * NUM_TAGS);
+    if (n_strobe != n_moves || n_strobe_rev != n_moves_rev)
+      $fatal(
+          1,
+          "tb_ibuf: %s: %0d nonminimal and %0d revised strobes for %0d and %0d moves",
+          name,
+          n_strobe,
+          n_strobe_rev,
+          n_moves,
+          n_moves_rev
+      );
+    $display("tb_ibuf: %s: timeout %0d, %0d denials in a stream of %0d cycles", name, limit,
+             order.size(), order.size());
+  endtask
+
   // fill all 512 slots with every VC holding at least a maximum packet
   task automatic phase_full(input string name);
     int total;
@@ -1699,6 +1988,8 @@ module tb_ibuf;
     n_moves_rev         = 0;
     n_strobe            = 0;
     n_strobe_rev        = 0;
+    deny_hold           = 1'b0;
+    rr_on               = 1'b0;
     cfg.reroute_timeout = '0;
     lat_rr_min          = 1000;
     lat_rr_max          = 0;
@@ -1742,6 +2033,7 @@ module tb_ibuf;
     phase_deny("denial", 12, 3000);
     phase_deny("denial at once", 1, 1500);
     phase_held("denial behind requests without an alternate", 12, 1000);
+    phase_deny_stream("denial stream", 6);
     phase_full("full buffer at the end");
 
     $display(
