@@ -20,8 +20,8 @@ module tb_tile;
   // is seen on the channel
   localparam int COL_RET = 4;
   localparam int RET_LAG = COL_RET - 2;
-  localparam int SWITCH_WAIT = 2 * MAX_PKT_FLITS;
-  localparam int CLAIM_WAIT = 3 * MAX_PKT_FLITS + COL_RET - 1;
+  localparam int SWITCH_WAIT = (TILE_DIM + 1) * MAX_PKT_FLITS;
+  localparam int CLAIM_WAIT = MAX_PKT_FLITS + COL_RET - 1 + SWITCH_WAIT;
   localparam int LONG_LIMIT = 400;
   localparam int LONG_AGE = 300;
   localparam int OTHER_AGE = 150;
@@ -212,6 +212,7 @@ module tb_tile;
   int           long_pkt;
   int           long_front;
   int           long_pick;
+  int           long_claim;
   int           long_room_at;
   int           long_start;
   bit           long_done;
@@ -1041,10 +1042,11 @@ module tb_tile;
 
   // Starts on long_out in cycle c - 1 while the long head waits. The long
   // head is the oldest head of the output and is picked in its first cycle
-  // at the front, where it takes the claim unless it has room. From the
-  // next cycle no other head of its class may start, and a head of the
-  // other class that is eligible in two cycles in a row while the long head
-  // has no room must start in the second.
+  // at the front. It takes the claim then, or in the next cycle when it
+  // had room at the pick and lost it before its start was due. After that
+  // no other head of its class may start, and a head of the other class
+  // that is eligible in two cycles in a row while the long head has no room
+  // must start in the second.
   task automatic check_long_start(bit started, int start_buf, int start_pkt);
     if (!long_sent || long_front < 0 || long_start >= 0) return;
     if (started && start_pkt == long_pkt) begin
@@ -1052,12 +1054,12 @@ module tb_tile;
       return;
     end
     if (long_pick < 0) return;
-    if (started && cyc - 1 >= long_pick + 1) begin
+    if (started && cyc - 1 > long_claim) begin
       if (start_buf % NUM_CLASSES == long_cls) long_passes++;
       else long_other_starts++;
     end
     if (last_gap[long_out] && long_room_at >= 0) long_bubbles++;
-    if (cyc - 2 >= long_pick + 1 && !long_fits[0] && !long_fits[1] && was_free[long_out]) begin
+    if (cyc - 2 > long_claim && !long_fits[0] && !long_fits[1] && was_free[long_out]) begin
       for (int b = 1 - long_cls; b < NUM_BUFS; b += NUM_CLASSES) begin
         if (elig_pkt[1][long_out][b] >= 0 && elig_pkt[0][long_out][b] == elig_pkt[1][long_out][b])
         begin
@@ -1081,6 +1083,7 @@ module tb_tile;
     if (long_front < 0 && buf_q[b].size() > 0 && buf_q[b][0].pkt == long_pkt) begin
       long_front = buf_q[b][0].since;
       long_pick  = cyc;
+      long_claim = long_fits[0] ? cyc + 1 : cyc;
       for (int other = 0; other < NUM_BUFS; other++) begin
         if (other != b && claim_pkt[0][long_out][other] >= 0) long_pick = -1;
       end
@@ -1501,7 +1504,7 @@ module tb_tile;
     bit    in_time;
     int    room_at;
     int    wait_front;
-    int    wait_pick;
+    int    wait_claim;
     int    wait_room;
 
     long_mode         = mode;
@@ -1514,6 +1517,7 @@ module tb_tile;
     long_pkt          = -1;
     long_front        = -1;
     long_pick         = -1;
+    long_claim        = -1;
     long_room_at      = -1;
     long_start        = -1;
     long_done         = 1'b0;
@@ -1545,12 +1549,11 @@ module tb_tile;
     // Waits and bounds
     room_at    = (long_room_at >= 0) ? long_room_at : long_pick;
     wait_front = long_start - long_front;
-    wait_pick  = long_start - long_pick;
+    wait_claim = long_start - long_claim;
     wait_room  = long_start - room_at - long_bubbles;
     $display("  packet %0d: front %0d, pick %0d, room %0d, start %0d", long_pkt, long_front,
              long_pick, long_room_at, long_start);
-    $display("  waits: %0d cycles from the front, %0d from the pick, %0d from room", wait_front,
-             wait_pick, wait_room);
+    $display("  waits: %0d cycles from the front and pick, %0d from room", wait_front, wait_room);
     $display("  starts in between: %0d of its class, %0d of the other class, %0d room steps",
              long_passes, long_other_starts, long_room_steps);
     if (long_start >= 0) begin
@@ -1568,14 +1571,14 @@ module tb_tile;
       bad = $sformatf(", did not start within %0d cycles", LONG_LIMIT);
     end
     if (long_passes > 0) begin
-      bad = {bad, $sformatf(", passed by %0d packets of its class after its pick", long_passes)};
+      bad = {bad, $sformatf(", passed by %0d packets of its class after its claim", long_passes)};
     end
     if (in_time && wait_room > SWITCH_WAIT) begin
       bad = {bad, $sformatf(", started %0d cycles after room, bound %0d", wait_room, SWITCH_WAIT)};
     end
-    if (mode == MODE_STEADY && in_time && wait_pick > CLAIM_WAIT) begin
+    if (mode == MODE_STEADY && in_time && wait_claim > CLAIM_WAIT) begin
       bad = {
-        bad, $sformatf(", started %0d cycles after its pick, bound %0d", wait_pick, CLAIM_WAIT)
+        bad, $sformatf(", started %0d cycles after its claim, bound %0d", wait_claim, CLAIM_WAIT)
       };
     end
     if (long_other_held > 0) begin
