@@ -40,6 +40,96 @@ unit-col   mr_col, with mr_tx                          2 and 4
 unit-csr   mr_csr                                      2 and 4
 =========  ==========================================  ==========
 
+Each unit testbench drives its unit from a reference model of its own and
+runs a fixed sequence of phases. It ends with a PASS line only when every
+check of every phase and every cover count has passed. The phases that check
+a wait bound of the Microarchitecture document are listed in the following
+table.
+
+=========  =============  ================================  ===============================
+Entry      Phase          Stimulus                          Checks
+=========  =============  ================================  ===============================
+unit-tile  long close     A 9-flit packet from one input    After its claim no other packet
+                          to a local output, 1-flit         of its class starts there, it
+                          packets of its class from every   starts within SWITCH_WAIT
+                          other input to that output and    counted cycles of having room
+                          2-flit packets of the other       (27 at TILE_DIM 2, 45 at 4),
+                          class from its own input. The     and a head of the other class
+                          room of the class is held at 8    that is eligible for two cycles
+                          flits and reaches 9 only in a     is not held back (section 3.7)
+                          cycle after which a 1-flit head
+                          would start
+unit-tile  long steady    As long close without the other   As long close, and the 9-flit
+                          class, with every flit returned   packet starts within 12 +
+                          COL_RET (4) cycles after its      SWITCH_WAIT cycles of its claim
+                          start                             (39 and 57)
+unit-tile  long slow      As long steady, with one flit     As long close
+                          returned every other cycle
+unit-ibuf  denial stream  48 requests on the tags of        A move is read in every cycle
+                          input VCs 0 to 5 denied one per   in which one waits, and each
+                          tile column and cycle in falling  packet of VC 7 requests on its
+                          tag order, and two of VC 7        alternate no later than three
+                          denied with the first and in the  cycles after its round-robin
+                          middle. The low packets move to   turn, and within NUM_ENTRIES -
+                          a target that four requests       1 cycles of the start of its
+                          without an alternate keep full,   wait (section 3.5)
+                          so only VC 7 requests again
+=========  =============  ================================  ===============================
+
+Each long phase has four rounds at each size, with the 9-flit packet on each
+input and class in turn. The packet is sent only when no head of its output
+has waited at the front without room, and the 1-flit packets pause until
+then. No other head can then hold a claim, and the packet is the oldest head
+of the output, so it is picked in its first cycle at the front. It takes the
+claim in that cycle, or in the next when it had room at the pick and lost
+it. A round also fails when the packet has not started 400 cycles after
+that pick.
+
+Throughout unit-ibuf, the move_nonmin pulses up to cycle s + NUM_ENTRIES + 1
+must be at least as many as the denials whose move waits from cycle s or
+earlier.
+
+The claim of the tile switch cannot be seen at the ports of mr_tile. In the
+other phases of unit-tile the model therefore leaves out each start rule
+that a claim could change while a head that has waited at the front without
+room is still there, and the claim rule is checked only in the long phases,
+whose stimulus makes the 9-flit packet the claimant.
+
+The new phases were run on the RTL without the claim rule and without the
+round-robin read, unit-tile at TILE_DIM 2 and 4 and unit-ibuf at TILE_DIM 2,
+each with seeds 1 to 3. Their results were the same for every seed and are
+listed in the following table. They have not been run on the RTL with
+either change.
+
+=========  =============  ======  ===========================================
+Entry      Phase          Result  Seen
+=========  =============  ======  ===========================================
+unit-tile  long close     Fail    In every round the 9-flit packet had not
+                                  started 400 cycles after reaching the
+                                  front, while 100 packets of its class
+                                  started. It started 3 cycles after the
+                                  stream stopped.
+unit-tile  long steady    Pass    The 9-flit packet started 0 or 1 cycle
+                                  after reaching the front, because a drain
+                                  at COL_RET leaves room for 9 flits
+unit-tile  long slow      Fail    In every round the 9-flit packet had not
+                                  started 400 cycles after reaching the
+                                  front, while 215 or 216 packets of its
+                                  class started at TILE_DIM 2 and 243 or 244
+                                  at 4
+unit-ibuf  denial stream  Fail    Tag 56 was read 48 cycles into its wait
+                                  and tag 57 after 37, where the round-robin
+                                  turn comes within 2 and 7 cycles. Both
+                                  reads are within the bound of NUM_ENTRIES
+                                  - 1 cycles.
+=========  =============  ======  ===========================================
+
+Every other phase of unit-tile passed, except that at TILE_DIM 2 with seeds
+2 and 3 it missed the cover count of cancels after their grant (18 and 17 of
+20), which the testbench before the long phases misses in the same way.
+unit-ibuf stops at the denial stream, so its phases before it passed and its
+last phase, the full buffer at the end, did not run.
+
 1.3 Checkers
 ------------
 
