@@ -13,13 +13,30 @@ export TMPDIR=/tmp
 out=build/syn
 flow=(make -f "${FLOW_HOME:-}/Makefile" DESIGN_CONFIG=syn/config.mk)
 units=("$@")
-((${#units[@]} > 0)) || units=(mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile_slots mr_tile_switch mr_col mr_tx mr_csr mr_cong)
-mkdir -p "$out"
+((${#units[@]} > 0)) || units=(mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile_slot mr_tile_slots mr_tile_switch mr_col mr_tx mr_csr mr_cong)
+mkdir -p "$out/models"
 status=0
 start_all=$SECONDS
 
-# instances in the core, a tile being one mr_tile_slots and one mr_tile_switch
-declare -A count=([mr_csr]=1 [mr_cong]=1)
+# instances in the core, a tile being one mr_tile_slots with 8 x 8 x 8 slots
+# and one mr_tile_switch
+declare -A count=([mr_csr]=1 [mr_cong]=1 [mr_tile_slot]=32768)
+
+# units timed with a black box, from the model that its own run writes
+declare -A boxes=([mr_tile_slots]=mr_tile_slot)
+
+# A black box is synthesized ahead of the unit that holds it, in the same
+# call, so that its model is never older than its RTL.
+ordered=()
+for unit in "${units[@]}"; do
+  box=${boxes[$unit]:-}
+  if [[ -n $box && " ${ordered[*]} " != *" $box "* ]]; then
+    ordered+=("$box")
+  fi
+  [[ " ${ordered[*]} " == *" $unit "* ]] || ordered+=("$unit")
+done
+units=("${ordered[@]}")
+models=" ${boxes[*]} "
 
 # ----------------------------------------------------------------------------
 # Tools
@@ -68,11 +85,32 @@ for unit in "${units[@]}"; do
   sta_log=$out/$unit.sta.log
   stat=$out/reports/asap7/$unit/base/synth_stat.txt
   netlist=$out/results/asap7/$unit/base/1_2_yosys.v
+  model=$out/models/$unit.lib
+  box=${boxes[$unit]:-}
+  box_lib=$PWD/$out/models/$box.lib
   start=$SECONDS
 
+  # The OpenDB step of the flow needs a LEF for every cell, so a unit with a
+  # black box stops at the Yosys netlist.
+  target=synth
+  unit_libs=$libs
+  flow_args=()
+  if [[ -n $box ]]; then
+    if [[ ! -f $box_lib ]]; then
+      echo "FAIL  $unit  no timing model of $box"
+      status=1
+      left_out+=("$unit")
+      continue
+    fi
+    target=$PWD/$netlist
+    unit_libs="$libs $box_lib"
+    flow_args=(BLACKBOX_LIBS="$box_lib")
+  fi
+
   # synthesis
+  rm -f "$model" "${model%.lib}.v"
   "${flow[@]}" UNIT="$unit" clean_synth >/dev/null 2>&1
-  if ! "${flow[@]}" UNIT="$unit" synth >"$log" 2>&1; then
+  if ! "${flow[@]}" UNIT="$unit" "${flow_args[@]}" "$target" >"$log" 2>&1; then
     echo "FAIL  $unit  synthesis ($log)"
     grep -E -m 5 'ERROR|Error|error:' "$log" | sed 's/^/      /'
     status=1
@@ -80,9 +118,15 @@ for unit in "${units[@]}"; do
     continue
   fi
 
-  # timing
-  STA_LIBS=$libs STA_NETLIST=$netlist STA_SDC=syn/mr_unit.sdc UNIT=$unit \
+  # timing, and the model of a black box
+  sta_model=""
+  [[ $models != *" $unit "* ]] || sta_model=$model
+  STA_LIBS=$unit_libs STA_NETLIST=$netlist STA_SDC=syn/mr_unit.sdc STA_MODEL=$sta_model UNIT=$unit \
     sta -no_splash -exit syn/sta.tcl 2>&1 | grep -v 'Warning 1212' >"$sta_log"
+  if [[ -n $sta_model ]]; then
+    yosys -q -p "read_liberty -lib $model; write_verilog -noattr -blackboxes ${model%.lib}.v" >>"$sta_log" 2>&1 ||
+      rm -f "$model"
+  fi
   time=$((SECONDS - start))
 
   # figures
@@ -100,6 +144,21 @@ for unit in "${units[@]}"; do
     [[ -n ${!field} ]] || missing+=("$field")
   done
   grep -qx 'sta section end' "$sta_log" || missing+=("report end")
+  [[ -z $sta_model || -s ${sta_model%.lib}.v ]] || missing+=("model")
+
+  # Black boxes have a row of their own, so they leave the unit's figures.
+  extra=""
+  if [[ -n $box ]]; then
+    boxed=$(awk -v cell="$box" '$3 == cell { print $1 }' "$stat")
+    box_area=$(awk -v cell="$box" '$3 == cell { print $2 }' "$stat")
+    if [[ -n $boxed && -n $box_area && -n $cells && -n $area ]]; then
+      cells=$((cells - boxed))
+      area=$(awk -v a="$area" -v b="$box_area" 'BEGIN { printf "%.3f", a - b }')
+      extra="  [$boxed $box left out]"
+    else
+      missing+=("$box count")
+    fi
+  fi
 
   # verdict
   verdict=ok
@@ -115,8 +174,8 @@ for unit in "${units[@]}"; do
     note="  (setup $slack ps, hold $hold ps, $sta_log)"
   fi
   [[ $verdict == ok ]] || status=1
-  printf '%-5s %-15s %8s %11.1f %7s %6s %9s  %s -> %s  [%d s]%s\n' \
-    "$verdict" "$unit" "$cells" "${area:-0}" "$flops" "$macros" "${slack:-?}" "${from:-?}" "${to:-?}" "$time" "$note"
+  printf '%-5s %-15s %8s %11.1f %7s %6s %9s  %s -> %s  [%d s]%s%s\n' \
+    "$verdict" "$unit" "$cells" "${area:-0}" "$flops" "$macros" "${slack:-?}" "${from:-?}" "${to:-?}" "$time" "$extra" "$note"
 
   instances=${count[$unit]:-64}
   total_area=$(awk -v t="$total_area" -v n="$instances" -v a="${area:-0}" 'BEGIN { printf "%.1f", t + n * a }')

@@ -49,3 +49,11 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -forma
 puts "sta section checks"
 check_setup -verbose
 puts "sta section end"
+
+# ----------------------------------------------------------------------------
+# Timing model
+# ----------------------------------------------------------------------------
+# Written after the reports, so that its messages stay out of the checks.
+if {[info exists ::env(STA_MODEL)] && $::env(STA_MODEL) ne ""} {
+  write_timing_model -library_name $::env(UNIT) -cell_name $::env(UNIT) $::env(STA_MODEL)
+}
