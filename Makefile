@@ -17,7 +17,7 @@ ELAB_DIMS  ?= 2
 # Yosys needs more than the machine's 24 GB for the whole top at full size,
 # so every unit is elaborated alone at full size.
 ELAB_UNITS ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile mr_col mr_tx mr_cong mr_csr
-SYN_UNITS  ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile_slots mr_tile_switch mr_col mr_tx mr_cong mr_csr
+SYN_UNITS  ?= mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile_slot mr_tile_slots mr_tile_switch mr_col mr_tx mr_cong mr_csr
 # scripts/pnr.sh places mr_csr, mr_tile_slots, mr_col and mr_tile_switch at
 # TILE_DIM 2, and mr_ibuf as its own units. PNR_UNITS may run a few of them
 # again, but make pnr reports and judges the whole list.

@@ -149,11 +149,13 @@ for unit in "${units[@]}"; do
   # Black boxes have a row of their own, so they leave the unit's figures.
   extra=""
   if [[ -n $box ]]; then
+    # stat rounds the area of a cell type to three digits, so the area of
+    # the model is taken
     boxed=$(awk -v cell="$box" '$3 == cell { print $1 }' "$stat")
-    box_area=$(awk -v cell="$box" '$3 == cell { print $2 }' "$stat")
+    box_area=$(sed -n 's/^ *area : \([0-9.]*\).*/\1/p' "$box_lib" | head -n 1)
     if [[ -n $boxed && -n $box_area && -n $cells && -n $area ]]; then
       cells=$((cells - boxed))
-      area=$(awk -v a="$area" -v b="$box_area" 'BEGIN { printf "%.3f", a - b }')
+      area=$(awk -v a="$area" -v n="$boxed" -v b="$box_area" 'BEGIN { printf "%.3f", a - n * b }')
       extra="  [$boxed $box left out]"
     else
       missing+=("$box count")
