@@ -17,6 +17,25 @@ logic blocks of mr_tile (mr_tile_slots and mr_tile_switch) stand in for the
 tile. Units with interface ports are synthesized as they are, and slang
 turns those ports into plain ports.
 
+mr_tile_slots holds 512 instances of mr_tile_slot, one for each input, local
+output and VC of the tile. Flattened, they do not fit the memory of the
+machine (section 1.5), so the slot is synthesized once as a unit of its own
+and mr_tile_slots is synthesized with the slot as a black box. After timing
+the slot, ``syn/sta.tcl`` writes a Liberty model of it with the
+write_timing_model command of OpenSTA. The model holds the setup and hold
+checks of the slot inputs, the clock to output and input to output delays,
+and the area of the slot. It is taken at WC with an ideal clock, and the
+tool sets the port delays of the SDC aside while it is written.
+
+``scripts/synth.sh`` runs mr_tile_slot ahead of mr_tile_slots in the same
+call, adding it when it is not listed first, and hands the model to the flow
+as BLACKBOX_LIBS. ``syn/config.mk`` reads the model like a macro library and
+puts an empty module written from the model in place of
+``rtl/mr_tile_slot.sv``, because slang passes every localparam of the RTL
+module to the cell and the Liberty cell has none. The synthesis of
+mr_tile_slots stops at the Yosys netlist, as the OpenDB step of the flow
+needs a LEF for every cell, and OpenSTA times that netlist with the model.
+
 Register arrays are read as flops and not inferred as memories. As memories,
 the entry arrays of mr_ibuf_window get hundreds of constant-address ports,
 and Yosys spent 15 minutes on their write priorities for the window alone.
@@ -82,13 +101,16 @@ checks the tiled wrapper against a reference array for five shapes.
 1.4 Results
 -----------
 
-Every unit except mr_ibuf and mr_tile_slots was synthesized alone with
-``scripts/synth.sh UNIT`` on revision 8b3d4de. The RTL of those nine units
-has not changed since, because the later changes to ``rtl/`` touch only the
-mr_ibuf files, ``rtl/mr_rtl.f`` and the checkers, so their figures hold for
-the RTL of this release. mr_ibuf was synthesized with
+Every unit except mr_ibuf, mr_tile_slot and mr_tile_slots was synthesized
+alone with ``scripts/synth.sh UNIT`` on revision 8b3d4de. The RTL of those
+nine units has not changed since, because the later changes to ``rtl/``
+touch only the mr_ibuf files, ``rtl/mr_rtl.f`` and the checkers, so their
+figures hold for the RTL of this release. mr_ibuf was synthesized with
 ``scripts/synth.sh mr_ibuf`` on the RTL of this release, with the rebuilt
-request window. mr_tile_slots did not finish (section 1.5). Every run used
+request window. mr_tile_slot and mr_tile_slots were synthesized together
+with ``make synth SYN_UNITS="mr_tile_slot mr_tile_slots"`` on revision
+9612a76, whose RTL is that of this release, with the SDC of section 1.2 and
+the slot as a black box (section 1.1). Every run used
 ``MAKEFLAGS=NUM_CORES=2`` on the shared 8-core machine at a load average of
 15 to 47, so the wall times are long against the CPU times.
 
@@ -98,12 +120,16 @@ by ``syn/sta.tcl`` with the SDC of section 1.2, without a new synthesis, and
 both figures are given. The mr_ibuf netlist of that second timing is the one
 of the table, taken before the move of a packet held back by its target
 count (the Microarchitecture document, section 3.5) was added to the window.
+mr_tile_slot and mr_tile_slots were only timed with the SDC of section 1.2,
+so both tables give the same slacks for them.
 
 The results are listed in the following table. Area includes the macros.
 Setup and hold slack are taken at WC with an ideal clock. Time is the wall
-time of the ``scripts/synth.sh`` call. Memory is the maximum resident set of
-the largest process from ``/usr/bin/time -v``, and for mr_ibuf the peak of
-the Yosys step in the flow log.
+time of the ``scripts/synth.sh`` call, or of the unit within it. Memory is
+the maximum resident set of the largest process from ``/usr/bin/time -v``,
+and for mr_ibuf, mr_tile_slot and mr_tile_slots the peak of the largest
+step in the flow log. The row of mr_tile_slots counts the logic outside its
+512 slots, which the row of mr_tile_slot counts once.
 
 ==============  =======  ==========  ======  ======  ========  =======  =============================================  ===========  ======
 Unit            Cells    Area (um2)  Flops   Macros  Setup     Hold     Worst setup path                               Time         Memory
@@ -115,6 +141,8 @@ mr_adapt        5,900    623.1       206     0       652.4     45.9     cand.val
 mr_vcsel        782      89.3        49      0       1,073.2   45.9     sel.port[0] to rtres.route[12]                 34 s         0.28
 mr_ibuf         120,344  22,843.5    8,368   32      -414.2    42.6     u_window.route_q to u_store.u_side.rd_data[2]  56 min       0.87
 mr_ibuf, final  120,540  22,983.4    8,496   32      67.7      68.1     row.gnt[44] to u_dispatch.queue_q[111]         31 min       0.90
+mr_tile_slot    949      122.0       94      0       615.8     92.6     direct to deny_go                              29 s         0.29
+mr_tile_slots   143,946  15,737.3    3,088   0       -48.8     91.9     req[165] to cancel_tag[0] of g_in[0] slots     13 min 9 s   1.44
 mr_tile_switch  364,757  49,998.6    61,968  0       1,091.2   91.9     col_id[0] to g_in[7].g_cls[1].u_buf.mem[2820]  25 min 52 s  1.32
 mr_col          326,224  43,800.0    55,475  0       96.3      84.0     credit.cnt_res[41] to credit.charge_pool       14 min 24 s  1.10
 mr_tx           3,974    536.2       470     0       227.0     66.9     credit.charge_flits[0] to pend_vc_q[0]         1 min 0 s    0.29
@@ -134,6 +162,8 @@ mr_adapt        582.4               73.8
 mr_vcsel        1,003.2             91.9
 mr_ibuf         -414.2              68.1
 mr_ibuf, final  67.7                68.1
+mr_tile_slot    615.8               92.6
+mr_tile_slots   -48.8               91.9
 mr_tile_switch  1,021.2             91.9
 mr_col          26.3                91.9
 mr_tx           157.0               91.9
@@ -187,25 +217,54 @@ the dispatch choice about 16,000 and the request and cancel choice about
 4,400. The entry registers with their updates, compares and output
 multiplexers take the rest.
 
-The worst path of each of the other nine units starts at an input port. That
-of mr_col runs to an output port with no flop between them. With an input
-delay of 706 ps on cnt_res and an output delay of 1,176.5 ps on charge_pool,
-the path has 470 ps, of which it uses 374 ps. The slowest register endpoints
+The worst path of each of the nine units of revision 8b3d4de starts at an
+input port. That of mr_col runs to an output port with no flop between them.
+With an input delay of 706 ps on cnt_res and an output delay of 1,176.5 ps
+on charge_pool, the path has 470 ps, of which it uses 374 ps. The slowest register endpoints
 of mr_col are u_load.waiting[10] (245.1 ps) and the stage 1 spare registers
 of u_alloc (253.2 ps).
 
-Each unit except mr_csr and mr_cong is placed 64 times in the core. With
-these instance counts, the units of the table come to about 7.9 mm2 of cells
-and macros, with 2,560 macros (the group tables of mr_route, and the flit,
-sideband, link, free list, descriptor and wait RAMs of mr_ibuf). This is an
-estimate. It leaves out mr_tile_slots (64 instances), which has no result,
-and placement, buffering and wires, and it counts mr_ibuf at its final
-row. Yosys merges the identical row banks of mr_cong into one
-bank, so its flop count is that of one column stage and one row bank.
+mr_tile_slot meets 425 MHz with 615.8 ps. Its worst path runs from direct
+to deny_go with no flop between them, within the input and output budgets
+of section 1.2, and its slowest register endpoints have about 1,010 ps.
+mr_tile_slots leaves deny_go unused.
+
+Around its 512 slots, mr_tile_slots holds the 64 lane age arbiters, the 72
+arbiters of the grant return and the lane and grant registers with their
+multiplexers. A tile therefore comes to 629,834 cells (143,946 plus 512
+times 949), 51,216 flops and 78,226.4 um2 of request logic, of which the
+slots take 80 %.
+
+mr_tile_slots misses 425 MHz by 48.8 ps, with a total negative slack of
+-25,009 ps over 512 endpoints. Every failing endpoint is the cancel_tag[0]
+pin of a slot. Each tag bit of the request bus runs from its input port
+straight to the push_tag and cancel_tag pins of the 64 slots of its input,
+and no synthesis step buffers such a net, because it holds no logic for
+ABC. The BUFx2 driving cell of section 1.2 therefore drives 128 pins and
+436 fF, with a slew of 3,095 ps and a delay of 1,397 ps (req[165] is bit 0
+of the tag of input 0). In a flattened netlist these bits reach gates of
+the slots, whose fanout ABC buffers. The slowest path through logic runs
+from the granted count of one slot through the grant return to mark of
+another and has 928.6 ps. As an estimate outside make synth, the failing
+path driven through a tree of one BUFx12f and eight BUFx4f, built in
+OpenSTA without wires, had 1,200.5 ps. Placement buffers such nets, but the
+unit fails make synth until its synthesis result meets the clock.
+
+Each unit except mr_csr and mr_cong is placed 64 times in the core, and
+mr_tile_slot 32,768 times (512 in each of the 64 tiles). With these
+instance counts, the units of the table come to about 12.9 mm2 of cells and
+macros, of which the slots take 4.0 mm2 and the rest of mr_tile_slots
+1.0 mm2. The macros number 2,560 (the group tables of mr_route, and the
+flit, sideband, link, free list, descriptor and wait RAMs of mr_ibuf). This
+is an estimate. It leaves out placement, buffering and wires, and it counts
+mr_ibuf at its final row. Yosys merges the identical row banks of mr_cong
+into one bank, so its flop count is that of one column stage and one row
+bank.
 
 1.5 Runs that did not finish
 ----------------------------
 
+Before the slot was made a black box (section 1.1),
 ``scripts/synth.sh mr_tile_slots`` was stopped by the out-of-memory killer of
 the kernel after 41 minutes, when the machine had no free memory left.
 Yosys reported a peak of 7.16 GB. About 22 minutes went to the Yosys passes
@@ -216,10 +275,7 @@ per instance.
 A second run with SYNTH_HIERARCHICAL=1, whose settings differ from make
 synth, reached ABC after 25 minutes, no sooner than the flat run. It then
 mapped the mr_tile_slot modules one by one at about 1.6 s each, with Yosys
-at 4.6 GB, and was stopped after 128 of the 512. It has no figures. The way
-forward is to synthesize mr_tile_slot once as a unit of its own and to time
-mr_tile_slots with the slot as a black box, so that ABC maps one slot
-instead of 512. This has not been tried.
+at 4.6 GB, and was stopped after 128 of the 512. It has no figures.
 
 Before the request window was rebuilt, make synth of mr_ibuf did not finish
 in three tries, listed in the following table. The window of those
