@@ -242,8 +242,8 @@ straight to the push_tag and cancel_tag pins of the 64 slots of its input,
 and no synthesis step buffers such a net, because it holds no logic for
 ABC. The BUFx2 driving cell of section 1.2 therefore drives 128 pins and
 436 fF, with a slew of 3,095 ps and a delay of 1,397 ps (req[165] is bit 0
-of the tag of input 0). In a flattened netlist these bits reach gates of
-the slots, whose fanout ABC buffers. The slowest path through logic runs
+of the tag of input 0). In a flattened netlist the same bits drive gates,
+whose fanout ABC can buffer. The slowest path through logic runs
 from the granted count of one slot through the grant return to mark of
 another and has 928.6 ps. As an estimate outside make synth, the failing
 path driven through a tree of one BUFx12f and eight BUFx4f, built in
