@@ -20,6 +20,13 @@ module mr_tile_slots
   // --------------------------------------------------------------------------
   // Slot array, indexed [input][local output][VC]
   // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [LEN_BITS-1:0] length;
+    logic [TAG_BITS-1:0] tag;
+    logic                has_alt;
+    mr_order_t           order;
+  } slot_req_t;
+
   logic      [REQ_COUNT_BITS-1:0]               slot_count    [TILE_DIM] [TILE_DIM][NUM_VCS];
   logic      [REQ_COUNT_BITS-1:0]               slot_granted  [TILE_DIM] [TILE_DIM][NUM_VCS];
   logic      [REQ_SLOT_DEPTH-1:0][LEN_BITS-1:0] slot_length   [TILE_DIM] [TILE_DIM][NUM_VCS];
@@ -35,6 +42,8 @@ module mr_tile_slots
   logic                                         slot_cancel   [TILE_DIM] [TILE_DIM][NUM_VCS];
 
   logic                                         slot_push     [TILE_DIM] [TILE_DIM][NUM_VCS];
+  logic                                         slot_select   [TILE_DIM] [TILE_DIM][NUM_VCS];
+  slot_req_t                                    slot_req      [TILE_DIM] [TILE_DIM][NUM_VCS];
   logic                                         slot_mark     [TILE_DIM] [TILE_DIM][NUM_VCS];
   logic                                         slot_forward  [TILE_DIM] [TILE_DIM][NUM_VCS];
   logic                                         slot_direct   [TILE_DIM] [TILE_DIM][NUM_VCS];
@@ -66,14 +75,22 @@ module mr_tile_slots
         assign slot_cancel[i][lo][v] = cancel_here && (req_out == TILE_BITS'(lo)) &&
             (req[i].out_vc == VC_BITS'(v));
 
+        // Request fields reach a slot only under its own select, so a bus bit
+        // drives one gate per slot rather than two slot pins on a net that
+        // synthesis leaves unbuffered. The slot reads them only under push or
+        // cancel.
+        assign slot_select[i][lo][v] = slot_push[i][lo][v] || slot_cancel[i][lo][v];
+        assign slot_req[i][lo][v] = slot_select[i][lo][v] ?
+            {req[i].length, req[i].tag, req[i].has_alt, req[i].order} : '0;
+
         mr_tile_slot u_slot (
             .clk         (clk),
             .rst_n       (rst_n),
             .push        (slot_push[i][lo][v]),
-            .push_length (req[i].length),
-            .push_tag    (req[i].tag),
-            .push_has_alt(req[i].has_alt),
-            .push_order  (req[i].order),
+            .push_length (slot_req[i][lo][v].length),
+            .push_tag    (slot_req[i][lo][v].tag),
+            .push_has_alt(slot_req[i][lo][v].has_alt),
+            .push_order  (slot_req[i][lo][v].order),
             .mark        (slot_mark[i][lo][v]),
             .forward     (slot_forward[i][lo][v]),
             .direct      (slot_direct[i][lo][v]),
@@ -83,7 +100,7 @@ module mr_tile_slots
             .cgnt_drop   (cgnt[lo].drop),
             .cgnt_deny   (cgnt[lo].deny),
             .cancel      (slot_cancel[i][lo][v]),
-            .cancel_tag  (req[i].tag),
+            .cancel_tag  (slot_req[i][lo][v].tag),
             .count       (slot_count[i][lo][v]),
             .granted     (slot_granted[i][lo][v]),
             .length      (slot_length[i][lo][v]),
@@ -162,8 +179,8 @@ module mr_tile_slots
           idle = slot_granted[i][lo][v] == '0;
           two_held = idle && (slot_count[i][lo][v] >= REQ_COUNT_BITS'(2));
           two_new = idle && (slot_count[i][lo][v] == REQ_COUNT_BITS'(1)) && slot_push[i][lo][v];
-          second_length = two_held ? slot_length[i][lo][v][1] : req[i].length;
-          second_order = two_held ? slot_order[i][lo][v][1] : req[i].order;
+          second_length = two_held ? slot_length[i][lo][v][1] : slot_req[i][lo][v].length;
+          second_order = two_held ? slot_order[i][lo][v][1] : slot_req[i][lo][v].order;
           if (lane_win[i]) begin
             lane_d.in_local  = lane_d.in_local | TILE_BITS'(i);
             lane_d.age       = lane_d.age | lane_age[i];
