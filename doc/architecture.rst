@@ -129,8 +129,8 @@ The tile keeps one request slot per (input, output, VC). A slot holds up to
 REQ_SLOT_DEPTH (4) requests in request order, granted ones first. The length,
 tag, has_alt and order fields of a request or cancel are passed only to the slot
 that it addresses, and the other slots of the input see zeros. Each bit of the
-request bus therefore drives one gate per slot, and the slots not addressed do
-not toggle.
+request bus therefore drives one gate per slot, and the field inputs of the
+slots not addressed do not toggle.
 
 Each tile returns at most one grant per cycle to each input of its row, in
 element c of gnt. A grant names one or two tags (two set), with the pool that

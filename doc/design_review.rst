@@ -139,9 +139,8 @@ yet says so, and the gap is also in the known-issues list of the README.
        perf-latency (20 cycles at full size, on the RTL before the ordered
        hold across a bank swap, and 20 at TILE_DIM 2 on the RTL of this
        release). make synth: mr_col meets 425 MHz with 26.3 ps, mr_ibuf
-       with 67.7 ps with the rebuilt window and mr_tile_slot with
-       615.8 ps, and mr_tile_slots misses it by 48.8 ps on unbuffered input
-       nets (known issue).
+       with 67.7 ps with the rebuilt window, mr_tile_slot with 615.8 ps
+       and mr_tile_slots with 388.9 ps.
    * - R14
      - With two single-port banks, one VC filling one bank halves the drain
        rate.

@@ -109,7 +109,7 @@ figures hold for the RTL of this release. mr_ibuf was synthesized with
 ``scripts/synth.sh mr_ibuf`` on the RTL of this release, with the rebuilt
 request window. mr_tile_slot and mr_tile_slots were synthesized together
 with ``make synth SYN_UNITS="mr_tile_slot mr_tile_slots"`` on revision
-9612a76, whose RTL is that of this release, with the SDC of section 1.2 and
+ef9130c, whose RTL is that of this release, with the SDC of section 1.2 and
 the slot as a black box (section 1.1). Every run used
 ``MAKEFLAGS=NUM_CORES=2`` on the shared 8-core machine at a load average of
 15 to 47, so the wall times are long against the CPU times.
@@ -141,8 +141,8 @@ mr_adapt        5,900    623.1       206     0       652.4     45.9     cand.val
 mr_vcsel        782      89.3        49      0       1,073.2   45.9     sel.port[0] to rtres.route[12]                 34 s         0.28
 mr_ibuf         120,344  22,843.5    8,368   32      -414.2    42.6     u_window.route_q to u_store.u_side.rd_data[2]  56 min       0.87
 mr_ibuf, final  120,540  22,983.4    8,496   32      67.7      68.1     row.gnt[44] to u_dispatch.queue_q[111]         31 min       0.90
-mr_tile_slot    949      122.0       94      0       615.8     92.6     direct to deny_go                              29 s         0.29
-mr_tile_slots   143,946  15,737.3    3,088   0       -48.8     91.9     req[165] to cancel_tag[0] of g_in[0] slots     13 min 9 s   1.44
+mr_tile_slot    949      122.0       94      0       615.8     92.6     direct to deny_go                              37 s         0.29
+mr_tile_slots   153,138  16,507.7    3,088   0       388.9     91.9     cgnt_valid[4] to direct of a g_in[6] slot      19 min 9 s   1.47
 mr_tile_switch  364,757  49,998.6    61,968  0       1,091.2   91.9     col_id[0] to g_in[7].g_cls[1].u_buf.mem[2820]  25 min 52 s  1.32
 mr_col          326,224  43,800.0    55,475  0       96.3      84.0     credit.cnt_res[41] to credit.charge_pool       14 min 24 s  1.10
 mr_tx           3,974    536.2       470     0       227.0     66.9     credit.charge_flits[0] to pend_vc_q[0]         1 min 0 s    0.29
@@ -163,7 +163,7 @@ mr_vcsel        1,003.2             91.9
 mr_ibuf         -414.2              68.1
 mr_ibuf, final  67.7                68.1
 mr_tile_slot    615.8               92.6
-mr_tile_slots   -48.8               91.9
+mr_tile_slots   388.9               91.9
 mr_tile_switch  1,021.2             91.9
 mr_col          26.3                91.9
 mr_tx           157.0               91.9
@@ -230,31 +230,30 @@ of section 1.2, and its slowest register endpoints have about 1,010 ps.
 mr_tile_slots leaves deny_go unused.
 
 Around its 512 slots, mr_tile_slots holds the 64 lane age arbiters, the 72
-arbiters of the grant return and the lane and grant registers with their
-multiplexers. A tile therefore comes to 629,834 cells (143,946 plus 512
-times 949), 51,216 flops and 78,226.4 um2 of request logic, of which the
-slots take 80 %.
+arbiters of the grant return, the select gates of the request fields and the
+lane and grant registers with their multiplexers. A tile therefore comes to
+639,026 cells (153,138 plus 512 times 949), 51,216 flops and 78,996.8 um2 of
+request logic, of which the slots take 79 %.
 
-mr_tile_slots misses 425 MHz by 48.8 ps, with a total negative slack of
--25,009 ps over 512 endpoints. Every failing endpoint is the cancel_tag[0]
-pin of a slot. Each tag bit of the request bus runs from its input port
-straight to the push_tag and cancel_tag pins of the 64 slots of its input,
-and no synthesis step buffers such a net, because it holds no logic for
-ABC. The BUFx2 driving cell of section 1.2 therefore drives 128 pins and
-436 fF, with a slew of 3,095 ps and a delay of 1,397 ps (req[165] is bit 0
-of the tag of input 0). In a flattened netlist the same bits drive gates,
-whose fanout ABC can buffer. The slowest path through logic runs
-from the granted count of one slot through the grant return to mark of
-another and has 928.6 ps. As an estimate outside make synth, the failing
-path driven through a tree of one BUFx12f and eight BUFx4f, built in
-OpenSTA without wires, had 1,200.5 ps. Placement buffers such nets, but the
-unit fails make synth until its synthesis result meets the clock.
+mr_tile_slots meets 425 MHz with 388.9 ps and no negative slack. Its worst
+path runs from the column grant inputs through the grant return choice to
+the direct pin of a slot. The length, tag, has_alt and order of the request
+bus reach each slot through a gate on that slot's select (the
+Microarchitecture document, section 2.3), so every bus bit drives gates, and
+ABC buffers their fanout. Before the gates, each tag bit ran straight to 128
+slot pins, a net that holds no logic for ABC, and the path from req[165]
+(bit 0 of the tag of input 0) to a cancel_tag pin failed by 48.8 ps. That
+path now has 1,205.1 ps, the worst path to any cancel_tag pin has 704.9 ps,
+and the slowest path from a slot output has 956.7 ps. These three figures
+were taken from the same netlist with OpenSTA and the SDC of section 1.2,
+outside make synth. Against the run without the gates, mr_tile_slots has
+9,192 more cells and 770.4 um2 more area.
 
 Each unit except mr_csr and mr_cong is placed 64 times in the core, and
 mr_tile_slot 32,768 times (512 in each of the 64 tiles). With these
-instance counts, the units of the table come to about 12.9 mm2 of cells and
+instance counts, the units of the table come to about 13.0 mm2 of cells and
 macros, of which the slots take 4.0 mm2 and the rest of mr_tile_slots
-1.0 mm2. The macros number 2,560 (the group tables of mr_route, and the
+1.1 mm2. The macros number 2,560 (the group tables of mr_route, and the
 flit, sideband, link, free list, descriptor and wait RAMs of mr_ibuf). This
 is an estimate. It leaves out placement, buffering and wires, and it counts
 mr_ibuf at its final row. Yosys merges the identical row banks of mr_cong

@@ -109,7 +109,6 @@ Every item below is open.
 | Full-size figures not measured again | The perf targets and the full-size build have not been run on the rebuilt request window, whose dispatch choice across row buffers is now round-robin and whose grants reach the dispatch choice one cycle later, so the figures of the results table are those of the earlier RTL. |
 | Uniform throughput falls with a low GNT_CAP | Software that sets GNT_CAP below about 40 gives up throughput, as make perf-uniform showed at the reset value of the first plan (the Verification document, section 3). |
 | Request window over its cell budget | The window comes to 95,507 cells before ABC against its budget of 50,000 (5,528 flops against 6,000), most of them in its target counts and ranks and its dispatch choice (the Implementation document, section 1.4). |
-| mr_tile_slots misses 425 MHz in synthesis | Each tag bit of the request bus runs from its input port straight to 128 slot pins, a net that no synthesis step buffers, so mr_tile_slots misses 425 MHz by 48.8 ps at WC on 512 endpoints. Its slowest path through logic has 928.6 ps, and mr_tile_slot alone meets the clock with 615.8 ps (the Implementation document, section 1.4). |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8, so there only slang reads the whole top (the Verification document, section 8). |
 | Order check skips moved packets | The scoreboard cannot tell a packet moved to its alternate from one routed Valiant at its head, so the order of a pair in which either packet leaves on a Valiant-only route is not checked. Ordered packets are always checked (the Interface Specification, section 10). |
 | Alternate equal to the minimal target | At the source switch the Valiant alternate can name the same output and output VC as the minimal route, so a denial or a move leaves the packet on the starved output with no alternate left. mr_adapt does not yet treat such an alternate as none (the Design Review, section 5, M3). |
