@@ -730,6 +730,77 @@ mr_csr_chk         A swap is taken only when every input used the selected
                    bank and had drained the other one.
 =================  =========================================================
 
+3.7 Tile switch
+---------------
+
+Each tile holds one row buffer for every local input and class, and drives
+one column channel for every local output. The head at the front of a row
+buffer names its local output. An output sends one packet at a time, a flit
+per cycle while the row buffer of the packet holds its next flit. Before a
+head starts, the output takes length + 1 flits from its room counter for
+the class of the head. The counter (out_room) starts at COL_BUF_FLITS and
+rises with every col_room_ret pulse and with the refund of a packet that
+ends short (section 2.4). A head has room when the counter of its class
+exceeds its length.
+
+Each output picks its next packet with an age arbiter one cycle ahead, so
+that the arbiter sees flops only. The pick of cycle t - 1 starts in cycle t
+if the output is then free and the head is still eligible. Otherwise, when
+exactly one head is eligible, that head starts at once, which is the
+zero-load path.
+
+The oldest head of an output and class keeps its place while it waits for
+room. Each output holds one claim per class (claim_q), and the pick of the
+arbiter takes the claim of its class and holds it until its head starts.
+While a head holds the claim, no other head of its class is eligible or a
+requester on that output, so the room of its class can only rise. Heads of
+the other class are not held back, and once a claimant has room only
+claimants are picked. The heads of one output take part in its arbitration
+as listed below.
+
+==========  ================================================================
+Term        Heads of one output
+==========  ================================================================
+Waiting     At the front of their row buffer, for this output
+Eligible    Waiting with room, of a class whose claim is free or their own
+Requester   The claimants with room, if there is one. Otherwise every
+            waiting head of a class whose claim is free, with or without
+            room. A claimant that starts from the pick frees its class for
+            the pick of the same cycle.
+==========  ================================================================
+
+Because heads without room take part in the pick, the oldest waiting head of
+a class is picked ahead of younger ones of its class, and once picked it
+keeps its place until it starts. A pick that has no room when it is due to
+start leaves the output idle for that cycle unless exactly one head is
+eligible.
+
+The rule gives the bounds below. A start is seen on the column channel one
+cycle later.
+
+- While a head holds the claim, no packet of its class other than its own
+  starts on that output.
+- A head that holds the claim starts at most SWITCH_WAIT = 2 x MAX_PKT_FLITS
+  = 18 cycles after the first cycle in which its room exceeds its length.
+  Cycles in which the packet on the output waits for its next flit from the
+  row bus are not counted. In between the output sends at most two other
+  packets: the one that is sent or starts in that cycle, and a claimant of
+  the other class.
+
+The room of a claimant rises by one for every flit of its class that the
+column buffer returns, and it needs at most MAX_PKT_FLITS of them. In mr_col
+a flit is returned to the counter COL_RET = 4 cycles after its start at the
+earliest. When that column buffer is popped in every cycle in which it holds
+a flit and every packet streams at one flit per cycle, the claimant
+therefore has room at most MAX_PKT_FLITS + COL_RET - 1 = 12 cycles after it
+takes the claim, and starts at most 3 x MAX_PKT_FLITS + COL_RET - 1 = 30
+cycles after it. The figure does not depend on TILE_DIM or COL_BUF_FLITS.
+
+Before this rule a head was a requester only while it had room. A 9-flit
+head whose room reached its length only in the cycle in which another pick
+started was passed again at every start, so a long packet that shared its
+output and class with a stream of short packets had no bound.
+
 4 Pipeline and latency
 ======================
 
@@ -1183,15 +1254,18 @@ round-robin pointer, so N - 1 does not hold there. The proof found this case
 with N 4 and 3-bit ages (four grants to others), and it needs a wait of
 2^AGE_BITS cycles at full size.
 
-tile-switch proves the wait bound of the subswitch. A head is eligible for its
-local output when it is at the front of its row buffer and the column buffer
-of its class has room for its length + 1 flits. From the cycle in which an
-eligible head has a saturated age, and for as long as it stays eligible, at
-most NUM_BUFS - 1 packets of other row buffers start on that output before it
-starts. With four row buffers the bound is three, and the cover shows a head
-that starts after exactly three others. The bound counts packets, not cycles,
-because a packet that has started streams at the pace of its own row bus. The
-ages of arriving heads are free, so the bound is stated from saturation.
+tile-switch proves the claim rule of the subswitch (section 3.7) with no
+assumption on the room of the watched head. While a head holds the claim of
+its output and class, no packet of another row buffer of that class starts
+on that output. Once the claimant has room, it starts within SWITCH_WAIT
+(18) counted cycles, where a cycle in which the packet on the output waits
+for its row buffer is not counted. The room itself rises only with the
+col_room_ret pulses of the environment, which may hold them back for as
+long as it likes, so the cycle bound of section 3.7 follows from the drain
+of the column buffer and is not part of the proof. The cover reaches a
+head of MAX_PKT_FLITS flits that other packets of its class pass while it
+waits for room, as in the case of section 10.3 that used to starve, and
+then shows it start after holding the claim.
 
 tile-lanes proves the order and the wait bound of the lanes. A request waits
 on its lane while its slot holds an ungranted request and is not off its lane
@@ -1215,8 +1289,10 @@ listed below.
 ======================  ====================  ================================================
 Checker                 Assertion             Condition
 ======================  ====================  ================================================
-mr_tile_switch_chk      a_switch_wait         Per output and row buffer, the switch bound of
-                                              tile-switch with NUM_BUFS - 1
+mr_tile_switch_chk      a_switch_claim        Per output and row buffer, no other packet of
+                                              the class starts while the head holds the claim
+mr_tile_switch_chk      a_switch_wait         Per output and row buffer, the claimant starts
+                                              within SWITCH_WAIT counted cycles of having room
 mr_tile_slots_chk       a_lane_valid,         Per lane, the order of tile-lanes
                         a_lane_shown,
                         a_lane_age,
@@ -1292,23 +1368,25 @@ ibuf-free    Only a held slot is released                The read engine release
 10.3 Not proved
 ---------------
 
-The switch bound holds only while the head stays eligible. A head that is
-eligible in some cycles and not in others is not protected by it, because
-the arbiter picks one cycle ahead and leaves out a head that cannot go in
-that cycle. When the column room of its class reaches the length of the
-head only in the cycle in which another pick starts, the head is passed
-again at every start. A cover run on a variant of the harness, with ages of
-3 bits, reached six such passes of one saturated head in eleven cycles. A
-long packet that shares its output and class with a stream of short packets
-is exposed to this, and no bound in cycles or grants is proved for it.
+The switch proof bounds the wait of a head once it holds the claim. It
+does not bound the time until a waiting head is first picked, because the
+ages of arriving heads are free in the harness and an older head of the
+other class can keep winning the pick. Before the claim rule a head was a
+requester only while it had room, and a cover run on a variant of the
+harness, with ages of 3 bits, reached six passes of one saturated head in
+eleven cycles (section 3.7).
 
 The tile bounds are proved at TILE_DIM 2 only. At TILE_DIM 4 and 8 they are
 checked in simulation alone, with AGE_BITS at 10, where a saturated age is
-rarely reached. The lane bound of TILE_DIM - 1 is not known to hold beyond
+rarely reached. The claim rule does not depend on ages, and its assertions
+hold at every size. The lane bound of TILE_DIM - 1 is not known to hold beyond
 two inputs, since arb-wait shows that a served requester can overtake a
 waiting one again once both ages have saturated. The checker therefore
 uses 2 (TILE_DIM - 1), which arb-wait proves for the arbiter alone and
-which is not proved for the lanes. Neither bound counts cycles, because the
-allocator may leave a lane ungranted for want of credits. The properties of
+which is not proved for the lanes. The lane bound does not count cycles,
+because the allocator may leave a lane ungranted for want of credits. The
+switch bound counts cycles only from the cycle in which the claimant has
+room, and its figure from the claim assumes the drain of section 3.7. The
+properties of
 arb-order other than the wait bound hold for every use and are checked in
 simulation in every instance by ``mr_age_arb_chk``.
