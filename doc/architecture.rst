@@ -750,42 +750,48 @@ exactly one head is eligible, that head starts at once, which is the
 zero-load path.
 
 The oldest head of an output and class keeps its place while it waits for
-room. Each output holds one claim per class (claim_q), and the pick of the
-arbiter takes the claim of its class and holds it until its head starts.
-While a head holds the claim, no other head of its class is eligible or a
-requester on that output, so the room of its class can only rise. Heads of
-the other class are not held back, and once a claimant has room only
-claimants are picked. The heads of one output take part in its arbitration
-as listed below.
+room. Each output holds one claim per class (claim_q). The arbiter takes
+heads without room as requesters, and a pick that has no room, in the cycle
+it is made or in the cycle it is due to start, takes the claim of its class
+and holds it until its head starts. While a head holds the claim, no other
+head of its class is eligible or a requester on that output, so the room of
+its class can only rise. Heads of the other class are not held back. Once
+the claimant has room it is a requester again and arbitrates at the
+saturated age, so that only heads with a saturated age can tie with it. The
+heads of one output take part in its arbitration as listed below.
 
 ==========  ================================================================
 Term        Heads of one output
 ==========  ================================================================
 Waiting     At the front of their row buffer, for this output
 Eligible    Waiting with room, of a class whose claim is free or their own
-Requester   The claimants with room, if there is one. Otherwise every
-            waiting head of a class whose claim is free, with or without
-            room. A claimant that starts from the pick frees its class for
-            the pick of the same cycle.
+Requester   Waiting, of a class whose claim is free, with or without room,
+            or a claimant with room. A claimant that starts from the pick
+            frees its class for the pick of the same cycle.
 ==========  ================================================================
 
-Because heads without room take part in the pick, the oldest waiting head of
-a class is picked ahead of younger ones of its class, and once picked it
-keeps its place until it starts. A pick that has no room when it is due to
-start leaves the output idle for that cycle unless exactly one head is
-eligible.
+While every waiting head has room the switch picks and starts exactly as it
+would without claims. Another head of the same class can pass a waiting head
+only before the waiting head has been picked without room, and only when it
+is older, wins a tie of ages or starts alone. A pick that has no room when
+it is due to start leaves the output idle for that cycle unless exactly one
+head is eligible.
 
 The rule gives the bounds below. A start is seen on the column channel one
 cycle later.
 
 - While a head holds the claim, no packet of its class other than its own
   starts on that output.
-- A head that holds the claim starts at most SWITCH_WAIT = 2 x MAX_PKT_FLITS
-  = 18 cycles after the first cycle in which its room exceeds its length.
-  Cycles in which the packet on the output waits for its next flit from the
-  row bus are not counted. In between the output sends at most two other
-  packets: the one that is sent or starts in that cycle, and a claimant of
-  the other class.
+- A head that holds the claim starts at most SWITCH_WAIT = (TILE_DIM + 1) x
+  MAX_PKT_FLITS cycles after the first cycle in which its room exceeds its
+  length (27 at TILE_DIM 2, 45 at 4 and 81 at 8). Cycles in which the
+  packet on the output waits for its next flit from the row bus are not
+  counted. In between, the output sends the packet that is sent or starts
+  in that cycle and at most one packet from each row buffer of the other
+  class, each of which may be replaced by one idle cycle.
+- A head with a saturated age that stays eligible sees at most NUM_BUFS - 1
+  packets of other row buffers start on its output before its own, as
+  without claims.
 
 The room of a claimant rises by one for every flit of its class that the
 column buffer returns, and it needs at most MAX_PKT_FLITS of them. In mr_col
@@ -793,8 +799,8 @@ a flit is returned to the counter COL_RET = 4 cycles after its start at the
 earliest. When that column buffer is popped in every cycle in which it holds
 a flit and every packet streams at one flit per cycle, the claimant
 therefore has room at most MAX_PKT_FLITS + COL_RET - 1 = 12 cycles after it
-takes the claim, and starts at most 3 x MAX_PKT_FLITS + COL_RET - 1 = 30
-cycles after it. The figure does not depend on TILE_DIM or COL_BUF_FLITS.
+takes the claim. It starts at most 12 + SWITCH_WAIT cycles after it takes
+the claim, which is 39 cycles at TILE_DIM 2, 57 at 4 and 93 at 8.
 
 Before this rule a head was a requester only while it had room. A 9-flit
 head whose room reached its length only in the cycle in which another pick
@@ -1257,15 +1263,20 @@ with N 4 and 3-bit ages (four grants to others), and it needs a wait of
 tile-switch proves the claim rule of the subswitch (section 3.7) with no
 assumption on the room of the watched head. While a head holds the claim of
 its output and class, no packet of another row buffer of that class starts
-on that output. Once the claimant has room, it starts within SWITCH_WAIT
-(18) counted cycles, where a cycle in which the packet on the output waits
-for its row buffer is not counted. The room itself rises only with the
-col_room_ret pulses of the environment, which may hold them back for as
-long as it likes, so the cycle bound of section 3.7 follows from the drain
-of the column buffer and is not part of the proof. The cover reaches a
-head of MAX_PKT_FLITS flits that other packets of its class pass while it
-waits for room, as in the case of section 10.3 that used to starve, and
-then shows it start after holding the claim.
+on that output. From the first cycle in which the claimant has room, at most
+TILE_DIM + 1 events take place on its output before it starts, where an
+event is the start of another packet or a cycle in which the output is free
+and starts nothing. With two local inputs the bound is three. Each other
+packet holds the output for at most MAX_PKT_FLITS cycles in which it does
+not wait for its row buffer, so the claimant starts within SWITCH_WAIT
+counted cycles, which a_switch_wait checks in simulation. The room itself
+rises only with the col_room_ret pulses of the environment, which may hold
+them back for as long as it likes, so the cycle bound from the claim
+follows from the drain of the column buffer (section 3.7) and is not part
+of the proof. The cover reaches a head of MAX_PKT_FLITS flits with a
+saturated age that two packets of its class pass while it waits, once in a
+cycle in which it has room, as in the case of section 10.3 that used to
+starve, and then shows it start after holding the claim without room.
 
 tile-lanes proves the order and the wait bound of the lanes. A request waits
 on its lane while its slot holds an ungranted request and is not off its lane
@@ -1289,10 +1300,14 @@ listed below.
 ======================  ====================  ================================================
 Checker                 Assertion             Condition
 ======================  ====================  ================================================
+mr_tile_switch_chk      a_claim_one,          Per output and class at most one claimant, which
+                        a_claim_waiting,      waits at the front of its row buffer, and whose
+                        a_claim_room          room does not fall while it holds the claim
 mr_tile_switch_chk      a_switch_claim        Per output and row buffer, no other packet of
                                               the class starts while the head holds the claim
 mr_tile_switch_chk      a_switch_wait         Per output and row buffer, the claimant starts
-                                              within SWITCH_WAIT counted cycles of having room
+                                              within SWITCH_WAIT counted cycles of having room,
+                                              (TILE_DIM + 1) x MAX_PKT_FLITS
 mr_tile_slots_chk       a_lane_valid,         Per lane, the order of tile-lanes
                         a_lane_shown,
                         a_lane_age,

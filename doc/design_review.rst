@@ -526,3 +526,36 @@ asks.
      - The claim holds for packets in the window only. The wait outside the
        window is that of review O3.
      - top2-hold-window (the wait behind a full window)
+
+6 Review of the tile switch wait
+================================
+
+A cover run on a variant of the switch proof passed one long head again and
+again in the tile switch (the miri-rtr Microarchitecture, section 3.7). The
+finding is entered in the following table in the form of the reviews above.
+The unit-tile long-head phase and top2-long-head are written apart from the
+fix, and they are named here as the tests that cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A head is a requester only while the column room of its class exceeds
+       its length. A 9-flit head whose room reaches its length only in the
+       cycle in which another pick starts is passed again at every start, so
+       a long packet that shares its output and class with a stream of short
+       packets from the other inputs of its tile waits without bound.
+     - critical
+     - Heads without room take part in the pick. A pick without room takes
+       the claim of its class on that output until it starts, younger heads
+       of that class wait, and a claimant with room arbitrates at the
+       saturated age. The claimant starts within SWITCH_WAIT, (TILE_DIM + 1)
+       x MAX_PKT_FLITS cycles, of having room.
+     - tile-switch proof and its cover, a_switch_claim and a_switch_wait of
+       mr_tile_switch_chk, unit-tile long-head phase, top2-long-head
