@@ -603,6 +603,8 @@ M04, which was also waived, left the table when the four-request window
 removed its line.
 M43 left the table when the request window was rebuilt per input VC and its
 line was removed, and M01, M02, M03 and M44 moved with their lines.
+M06 moved with its line when the tile switch took the claims of section 3.7
+of the Microarchitecture document.
 
 6.3 Outcomes
 ------------

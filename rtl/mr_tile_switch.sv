@@ -105,20 +105,31 @@ module mr_tile_switch
   // if it is still eligible. A lone eligible head starts in the same cycle.
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_CLASSES-1:0][ROOM_BITS-1:0] out_room[TILE_DIM];
+  logic [NUM_CLASSES-1:0][ROOM_BITS-1:0] out_room [TILE_DIM];
+  logic [   NUM_BUFS-1:0]                out_claim[TILE_DIM];
+  logic                                  out_busy [TILE_DIM];
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_out
+    logic         [   NUM_BUFS-1:0]                waiting;
+    logic         [   NUM_BUFS-1:0]                fits;
     logic         [   NUM_BUFS-1:0]                elig;
+    logic         [   NUM_BUFS-1:0]                req;
     logic         [   NUM_BUFS-1:0]                cand;
     logic         [   NUM_BUFS-1:0]                pick;
     logic         [   NUM_BUFS-1:0]                sel_q;
     logic         [   NUM_BUFS-1:0]                src_q;
+    logic         [   NUM_BUFS-1:0]                claim_q;
     logic                                          busy_q;
     logic         [ FLITS_BITS-1:0]                need_q;
     logic         [ FLITS_BITS-1:0]                sent_q;
     logic         [NUM_CLASSES-1:0][ROOM_BITS-1:0] room_q;
 
+    logic         [   NUM_BUFS-1:0]                claim;
+    logic         [NUM_CLASSES-1:0]                held;
+    logic         [   NUM_BUFS-1:0]                kept;
+    logic         [NUM_CLASSES-1:0]                kept_held;
+    logic         [   NUM_BUFS-1:0][ AGE_BITS-1:0] age;
     logic                                          hit;
     logic                                          lone;
     logic         [   NUM_BUFS-1:0]                start;
@@ -131,10 +142,33 @@ module mr_tile_switch
     logic         [NUM_CLASSES-1:0]                start_cls;
     logic         [NUM_CLASSES-1:0]                send_cls;
 
-    // Eligible heads
+    // Waiting heads and room
     for (genvar b = 0; b < NUM_BUFS; b++) begin : g_buf
-      assign elig[b] = buf_ready[b] && buf_is_head[b] && (buf_lout[b] == TILE_BITS'(lo)) &&
-          (room_q[b%NUM_CLASSES] > ROOM_BITS'(buf_length[b]));
+      assign waiting[b] = buf_ready[b] && buf_is_head[b] && (buf_lout[b] == TILE_BITS'(lo));
+      assign fits[b]    = room_q[b%NUM_CLASSES] > ROOM_BITS'(buf_length[b]);
+    end
+
+    // Claims
+    // A pick without room, when it is made or when it is due to start, holds
+    // the claim of its class until it starts, so younger heads of its class
+    // cannot take the room that it waits for. A claimant arbitrates at the
+    // saturated age. A claimant that starts from the pick frees its class for
+    // the pick of the same cycle, to keep back-to-back starts of one class.
+    assign claim = claim_q | (busy_q ? '0 : (sel_q & ~fits));
+
+    always_comb begin
+      held      = '0;
+      kept_held = '0;
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        held[b%NUM_CLASSES]      = held[b%NUM_CLASSES] | claim[b];
+        kept_held[b%NUM_CLASSES] = kept_held[b%NUM_CLASSES] | kept[b];
+      end
+    end
+
+    for (genvar b = 0; b < NUM_BUFS; b++) begin : g_elig
+      assign elig[b] = waiting[b] && fits[b] && (!held[b%NUM_CLASSES] || claim[b]);
+      assign req[b]  = waiting[b] && (claim[b] ? fits[b] : !kept_held[b%NUM_CLASSES]);
+      assign age[b]  = buf_age[b] | {AGE_BITS{claim_q[b]}};
     end
 
     // Start and stream
@@ -143,7 +177,8 @@ module mr_tile_switch
     assign start = hit ? (sel_q & elig) : (lone ? elig : '0);
     assign from = start | (busy_q ? (src_q & buf_ready) : '0);
     assign send = from != '0;
-    assign cand = elig & (busy_q ? '1 : ~sel_q);
+    assign kept = claim & ~(hit ? sel_q : '0);
+    assign cand = req & (busy_q ? '1 : ~sel_q);
 
     assign out_from[lo] = from;
 
@@ -157,7 +192,7 @@ module mr_tile_switch
         .clk   (clk),
         .rst_n (rst_n),
         .req   (cand),
-        .age   (buf_age),
+        .age   (age),
         .update(!busy_q),
         .served(sel_q),
         .gnt   (pick)
@@ -186,18 +221,20 @@ module mr_tile_switch
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        sel_q  <= '0;
-        src_q  <= '0;
-        busy_q <= 1'b0;
-        need_q <= '0;
-        sent_q <= '0;
+        sel_q   <= '0;
+        src_q   <= '0;
+        claim_q <= '0;
+        busy_q  <= 1'b0;
+        need_q  <= '0;
+        sent_q  <= '0;
         for (int c = 0; c < NUM_CLASSES; c++) begin
           room_q[c] <= ROOM_BITS'(COL_BUF_FLITS);
         end
       end else begin
         // A pick that is starting now would point at the next packet of its
         // row buffer, which did not take part in the arbitration.
-        sel_q <= pick & ~start;
+        sel_q   <= pick & ~start;
+        claim_q <= (claim | (pick & ~fits)) & ~start;
         if (start != '0) begin
           src_q <= start;
         end
@@ -236,6 +273,8 @@ module mr_tile_switch
     assign cflit[lo]       = cflit_q;
 
     assign out_room[lo]    = room_q;
+    assign out_claim[lo]   = claim;
+    assign out_busy[lo]    = busy_q;
   end
 
 endmodule
