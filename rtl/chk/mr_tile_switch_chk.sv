@@ -5,9 +5,10 @@
 module mr_tile_switch_chk
   import mr_pkg::*;
 #(
-    localparam int NUM_BUFS   = TILE_DIM * NUM_CLASSES,
+    localparam int NUM_BUFS = TILE_DIM * NUM_CLASSES,
     localparam int COUNT_BITS = $clog2(ROW_BUF_FLITS + 1),
-    localparam int WAIT_BOUND = NUM_BUFS - 1
+    localparam int SWITCH_WAIT = (TILE_DIM + 1) * MAX_PKT_FLITS,
+    localparam int WAIT_BITS = $clog2(SWITCH_WAIT + 2)
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -21,6 +22,8 @@ module mr_tile_switch_chk
     input logic         [   NUM_BUFS-1:0][ AGE_BITS-1:0] buf_age,
     input logic         [   NUM_BUFS-1:0]                out_from    [TILE_DIM],
     input logic         [NUM_CLASSES-1:0][ROOM_BITS-1:0] out_room    [TILE_DIM],
+    input logic         [   NUM_BUFS-1:0]                out_claim   [TILE_DIM],
+    input logic                                          out_busy    [TILE_DIM],
     input logic                                          cflit_valid [TILE_DIM],
     input mr_fab_flit_t                                  cflit       [TILE_DIM],
     input logic         [NUM_CLASSES-1:0]                col_room_ret[TILE_DIM]
@@ -131,25 +134,41 @@ module mr_tile_switch_chk
   end
 
   // --------------------------------------------------------------------------
-  // Wait bound
+  // Claims and wait bound
   // --------------------------------------------------------------------------
-  // A head with a saturated age that stays eligible sees at most WAIT_BOUND
-  // packets of other row buffers start on its output before its own.
   for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_wait_out
-    logic [NUM_BUFS-1:0] elig;
+    logic [NUM_BUFS-1:0] waiting;
+    logic [NUM_BUFS-1:0] fits;
     logic [NUM_BUFS-1:0] start;
+    logic                stalled;
+    logic [NUM_BUFS-1:0] mask_of [NUM_CLASSES];
 
     for (genvar b = 0; b < NUM_BUFS; b++) begin : g_buf
-      assign elig[b] = buf_ready[b] && buf_is_head[b] && (buf_lout[b] == TILE_BITS'(lo)) &&
-          (out_room[lo][b%NUM_CLASSES] > ROOM_BITS'(buf_length[b]));
-      assign start[b] = out_from[lo][b] && buf_is_head[b];
+      assign waiting[b] = buf_ready[b] && buf_is_head[b] && (buf_lout[b] == TILE_BITS'(lo));
+      assign fits[b]    = out_room[lo][b%NUM_CLASSES] > ROOM_BITS'(buf_length[b]);
+      assign start[b]   = out_from[lo][b] && buf_is_head[b];
     end
 
-    for (genvar b = 0; b < NUM_BUFS; b++) begin : g_watch
+    // The packet on the output waits for its row buffer
+    assign stalled = out_busy[lo] && (out_from[lo] == '0);
+
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
+      for (genvar b = 0; b < NUM_BUFS; b++) begin : g_buf
+        assign mask_of[c][b] = (b % NUM_CLASSES) == c;
+      end
+
+      a_claim_one :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(out_claim[lo] & mask_of[c]));
+    end
+
+    // A head with a saturated age that stays eligible sees at most
+    // NUM_BUFS - 1 packets of other row buffers start before its own.
+    for (genvar b = 0; b < NUM_BUFS; b++) begin : g_turn
       logic       counting;
       logic [4:0] others_q;
 
-      assign counting = elig[b] && (buf_age[b] == AGE_MAX);
+      assign counting = waiting[b] && fits[b] && (buf_age[b] == AGE_MAX) &&
+          ((out_claim[lo] & mask_of[b%NUM_CLASSES]) == '0 || out_claim[lo][b]);
 
       always_ff @(posedge clk) begin
         if (!rst_n || !counting || start[b]) begin
@@ -159,8 +178,58 @@ module mr_tile_switch_chk
         end
       end
 
+      a_switch_turn :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          counting |-> others_q <= 5'(NUM_BUFS - 1));
+    end
+
+    for (genvar b = 0; b < NUM_BUFS; b++) begin : g_watch
+      localparam int C = b % NUM_CLASSES;
+
+      logic                 claimed;
+      logic                 ready;
+      logic                 claimed_q;
+      logic [ROOM_BITS-1:0] room_q;
+      logic [WAIT_BITS-1:0] wait_q;
+      logic [ NUM_BUFS-1:0] others;
+
+      assign claimed = out_claim[lo][b];
+      assign ready   = claimed && fits[b];
+
+      for (genvar k = 0; k < NUM_BUFS; k++) begin : g_other
+        assign others[k] = (k != b) && ((k % NUM_CLASSES) == C) && start[k];
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          claimed_q <= 1'b0;
+        end else begin
+          claimed_q <= claimed && !start[b];
+        end
+        room_q <= out_room[lo][C];
+      end
+
+      // Cycles since the claimant has room, without the stalled ones
+      always_ff @(posedge clk) begin
+        if (!rst_n || !ready || start[b]) begin
+          wait_q <= '0;
+        end else if (!stalled && (wait_q != '1)) begin
+          wait_q <= wait_q + 1'b1;
+        end
+      end
+
+      a_claim_waiting :
+      assert property (@(posedge clk) disable iff (!rst_n) claimed |-> waiting[b]);
+
+      a_switch_claim :
+      assert property (@(posedge clk) disable iff (!rst_n) claimed |-> others == '0);
+
+      a_claim_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          claimed_q && claimed |-> out_room[lo][C] >= room_q);
+
       a_switch_wait :
-      assert property (@(posedge clk) disable iff (!rst_n) counting |-> others_q <= 5'(WAIT_BOUND));
+      assert property (@(posedge clk) disable iff (!rst_n) ready |-> wait_q <= WAIT_BITS'(SWITCH_WAIT));
     end
   end
 
@@ -179,6 +248,8 @@ bind mr_tile_switch mr_tile_switch_chk u_mr_tile_switch_chk (
     .buf_age     (buf_age),
     .out_from    (out_from),
     .out_room    (out_room),
+    .out_claim   (out_claim),
+    .out_busy    (out_busy),
     .cflit_valid (cflit_valid),
     .cflit       (cflit),
     .col_room_ret(col_room_ret)
