@@ -174,6 +174,10 @@ module tb_tile;
   // Eligible heads per local output, [0] for cycle c - 1, [1] for c - 2
   int           elig_pkt          [        2] [   TILE_DIM] [NUM_BUFS];
   int           elig_age          [        2] [   TILE_DIM] [NUM_BUFS];
+  int           wait_pkt          [        2] [   TILE_DIM] [NUM_BUFS];
+  int           wait_age          [        2] [   TILE_DIM] [NUM_BUFS];
+  bit           claim_at          [        2] [   TILE_DIM] [NUM_BUFS];
+  int           prev_start        [ TILE_DIM];
   bit           was_free          [ TILE_DIM];
   bit           had_head          [ TILE_DIM];
   int           sw_wait           [ TILE_DIM] [   NUM_BUFS];
@@ -230,6 +234,9 @@ module tb_tile;
   int           cov_nine;
   int           cov_gap;
   int           cov_room_block;
+  int           cov_claim_start;
+  int           cov_claim_first;
+  int           cov_claim_idle;
   int           cov_flits;
 
   // --------------------------------------------------------------------------
@@ -1010,14 +1017,24 @@ module tb_tile;
     end
 
     // Service rules for the starts in cycle c - 1
+    // The pick of c - 2 takes every waiting head of a class without a claim
+    // and the claimants with room, which arbitrate at the saturated age. A
+    // claimant that started in c - 2 no longer holds its class for that pick.
     for (int lo = 0; lo < TILE_DIM; lo++) begin
       int n1;
       int n2;
-      n1 = 0;
-      n2 = 0;
+      bit claimed[NUM_BUFS];
+      int age    [NUM_BUFS];
+      bit fresh;
+      n1    = 0;
+      n2    = 0;
+      fresh = 1'b0;
       for (int b = 0; b < NUM_BUFS; b++) begin
         if (elig_pkt[0][lo][b] >= 0) n1++;
         if (elig_pkt[1][lo][b] >= 0) n2++;
+        claimed[b] = claim_at[1][lo][b] && (b != prev_start[lo]);
+        age[b]     = (claim_at[1][lo][b] && elig_pkt[1][lo][b] >= 0) ? AGE_TOP : elig_age[1][lo][b];
+        if (claim_at[0][lo][b] && !claim_at[1][lo][b]) fresh = 1'b1;
       end
       if (started[lo]) begin
         int b;
@@ -1027,30 +1044,48 @@ module tb_tile;
                "output %0d: packet %0d started while not eligible (room or head)", lo, start_pkt[lo]
                ));
         end else if (elig_pkt[1][lo][b] == start_pkt[lo]) begin
+          if (age[b] > elig_age[1][lo][b]) cov_claim_start++;
           for (int other = 0; other < NUM_BUFS; other++) begin
             if (other == b || elig_pkt[1][lo][other] < 0 ||
                 elig_pkt[0][lo][other] != elig_pkt[1][lo][other])
               continue;
             cov_contest++;
-            if (elig_age[1][lo][other] > elig_age[1][lo][b]) begin
+            if (age[other] > age[b]) begin
               fail($sformatf(
                    "output %0d: packet %0d age %0d started before packet %0d age %0d",
                    lo,
                    start_pkt[lo],
-                   elig_age[1][lo][b],
+                   age[b],
                    elig_pkt[1][lo][other],
-                   elig_age[1][lo][other]
+                   age[other]
                    ));
-            end else if (elig_age[1][lo][other] < elig_age[1][lo][b]) begin
+            end else if (age[other] < age[b]) begin
               cov_older++;
-            end else if (elig_age[1][lo][b] == AGE_TOP) begin
+            end else if (age[b] == AGE_TOP) begin
               cov_sw_tie++;
             end
           end
+        end else if (n1 == 1) begin
+          cov_lone_arrival++;
         end else begin
+          // Picked in c - 2 without room, or while a claimant of its class
+          // started
+          bit held;
+          held = 1'b0;
           for (int other = 0; other < NUM_BUFS; other++) begin
-            if (other != b && elig_pkt[0][lo][other] >= 0 &&
-                elig_age[0][lo][other] > elig_age[0][lo][b]) begin
+            if (other != b && (other % NUM_CLASSES) == (b % NUM_CLASSES) && claimed[other])
+              held = 1'b1;
+          end
+          if (wait_pkt[1][lo][b] != start_pkt[lo] || held) begin
+            fail($sformatf(
+                 "output %0d: packet %0d started neither alone nor from a pick", lo, start_pkt[lo]
+                 ));
+          end
+          cov_claim_first++;
+          for (int other = 0; other < NUM_BUFS; other++) begin
+            if (other != b && elig_pkt[1][lo][other] >= 0 &&
+                elig_pkt[0][lo][other] == elig_pkt[1][lo][other] &&
+                age[other] > wait_age[1][lo][b]) begin
               fail($sformatf(
                    "output %0d: new packet %0d started before older packet %0d",
                    lo,
@@ -1059,7 +1094,6 @@ module tb_tile;
                    ));
             end
           end
-          if (n1 == 1) cov_lone_arrival++;
         end
       end
       if (was_free[lo] && n1 == 1) begin
@@ -1068,7 +1102,10 @@ module tb_tile;
           fail($sformatf("output %0d: lone eligible head not on the channel within one cycle", lo));
         end
       end
-      if (was_free[lo] && !had_head[lo] && n2 > 0) begin
+      // A pick without room takes a claim and leaves the output idle
+      if (was_free[lo] && !had_head[lo] && n2 > 0 && !started[lo] && fresh) begin
+        cov_claim_idle++;
+      end else if (was_free[lo] && !had_head[lo] && n2 > 0) begin
         cov_rule_idle++;
         if (!started[lo]) begin
           fail($sformatf("output %0d: channel idle while a head was eligible for two cycles", lo));
@@ -1099,8 +1136,9 @@ module tb_tile;
         end
       end
 
-      was_free[lo] = !chan_open[lo];
-      had_head[lo] = started[lo];
+      was_free[lo]   = !chan_open[lo];
+      had_head[lo]   = started[lo];
+      prev_start[lo] = started[lo] ? start_buf[lo] : -1;
     end
 
     // Heads of S(c) and their eligibility
@@ -1129,20 +1167,35 @@ module tb_tile;
       if (buf_q[b].size() > MAX_PKT_FLITS) cov_buf_deep++;
     end
 
+    // A head of a class that another head claims is not eligible. The
+    // claims are read from the switch.
     for (int lo = 0; lo < TILE_DIM; lo++) begin
+      bit held[NUM_CLASSES];
+      for (int c = 0; c < NUM_CLASSES; c++) held[c] = 1'b0;
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        claim_at[1][lo][b] = claim_at[0][lo][b];
+        claim_at[0][lo][b] = dut.u_switch.out_claim[lo][b];
+        if (claim_at[0][lo][b]) held[b%NUM_CLASSES] = 1'b1;
+      end
       for (int b = 0; b < NUM_BUFS; b++) begin
         elig_pkt[1][lo][b] = elig_pkt[0][lo][b];
         elig_age[1][lo][b] = elig_age[0][lo][b];
+        wait_pkt[1][lo][b] = wait_pkt[0][lo][b];
+        wait_age[1][lo][b] = wait_age[0][lo][b];
         elig_pkt[0][lo][b] = -1;
         elig_age[0][lo][b] = 0;
+        wait_pkt[0][lo][b] = -1;
+        wait_age[0][lo][b] = 0;
         if (buf_q[b].size() > 0 && buf_q[b][0].flit.head && int'(buf_q[b][0].flit.lout) == lo) begin
           buf_entry_t entry;
           entry = buf_q[b][0];
-          if (room_col[lo][b%NUM_CLASSES] >= int'(entry.flit.length) + 1) begin
-            elig_pkt[0][lo][b] = entry.pkt;
-            elig_age[0][lo][b] = sat_age(int'(entry.flit.age) + cyc - entry.since);
-          end else begin
+          wait_pkt[0][lo][b] = entry.pkt;
+          wait_age[0][lo][b] = sat_age(int'(entry.flit.age) + cyc - entry.since);
+          if (room_col[lo][b%NUM_CLASSES] < int'(entry.flit.length) + 1) begin
             cov_room_block++;
+          end else if (!held[b%NUM_CLASSES] || claim_at[0][lo][b]) begin
+            elig_pkt[0][lo][b] = entry.pkt;
+            elig_age[0][lo][b] = wait_age[0][lo][b];
           end
         end
       end
@@ -1257,11 +1310,12 @@ module tb_tile;
       mask_s[s]     = 1'b0;
     end
     for (int k = 0; k < TILE_DIM; k++) begin
-      owed[k]      = 0;
-      chan_open[k] = 1'b0;
-      was_free[k]  = 1'b1;
-      had_head[k]  = 1'b0;
-      deny_new[k]  = 0;
+      owed[k]       = 0;
+      chan_open[k]  = 1'b0;
+      was_free[k]   = 1'b1;
+      had_head[k]   = 1'b0;
+      prev_start[k] = -1;
+      deny_new[k]   = 0;
       for (int t = 0; t < NUM_TAGS; t++) begin
         tag_busy[k][t]    = 1'b0;
         cancel_sent[k][t] = 1'b0;
@@ -1286,6 +1340,12 @@ module tb_tile;
         elig_pkt[1][k][b] = -1;
         elig_age[0][k][b] = 0;
         elig_age[1][k][b] = 0;
+        wait_pkt[0][k][b] = -1;
+        wait_pkt[1][k][b] = -1;
+        wait_age[0][k][b] = 0;
+        wait_age[1][k][b] = 0;
+        claim_at[0][k][b] = 1'b0;
+        claim_at[1][k][b] = 1'b0;
         sw_wait[k][b]     = 0;
         sw_wait_pkt[k][b] = -1;
       end
@@ -1420,6 +1480,9 @@ module tb_tile;
     require("row buffers past nine flits", cov_buf_deep, 20);
     require("channel bubbles", cov_gap, 20);
     require("heads held for room", cov_room_block, 20);
+    require("claimants at the saturated age", cov_claim_start, 1);
+    require("picks without room", cov_claim_first, 1);
+    $display("  %-28s %0d", "idle cycles of a new claim", cov_claim_idle);
     require("grant return picks passed over", cov_vc_arb_passed, 20);
 
     if (errors != 0) $fatal(1, "tb_tile: %0d errors", errors);
