@@ -9,7 +9,7 @@ module tile_switch_prf
     localparam int BOUND    = NUM_BUFS - 1,
     localparam int BUF_BITS = $clog2(NUM_BUFS),
     localparam int ROOM_W   = 5,
-    localparam int COUNT_W  = 4
+    localparam int COUNT_W  = 3
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -173,44 +173,81 @@ module tile_switch_prf
   // --------------------------------------------------------------------------
   // Watched head
   // --------------------------------------------------------------------------
-  // A head is eligible for its output when the column buffer of its class
-  // has room for the whole packet.
-  logic [TILE_DIM-1:0][NUM_BUFS-1:0] elig;
+  logic [TILE_DIM-1:0][NUM_BUFS-1:0] waiting;
+  logic [TILE_DIM-1:0][NUM_BUFS-1:0] fits;
   logic [TILE_DIM-1:0][NUM_BUFS-1:0] start;
+  logic [TILE_DIM-1:0][NUM_BUFS-1:0] claim;
+  logic [TILE_DIM-1:0][NUM_BUFS-1:0] elig;
+  logic [TILE_DIM-1:0][NUM_BUFS-1:0][AGE_BITS-1:0] age;
 
   for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_tap
-    for (genvar b = 0; b < NUM_BUFS; b++) begin : g_buf
-      assign elig[lo][b] = dut.buf_ready[b] && dut.buf_is_head[b] &&
-          (dut.buf_lout[b] == TILE_BITS'(lo)) &&
-          (dut.out_room[lo][b%NUM_CLASSES] > ROOM_BITS'(dut.buf_length[b]));
-    end
-
-    assign start[lo] = dut.g_out[lo].start;
+    assign waiting[lo] = dut.g_out[lo].waiting;
+    assign fits[lo]    = dut.g_out[lo].fits;
+    assign start[lo]   = dut.g_out[lo].start;
+    assign claim[lo]   = dut.g_out[lo].claim_q;
+    assign elig[lo]    = dut.g_out[lo].elig;
+    assign age[lo]     = dut.g_out[lo].age;
   end
 
   logic [NUM_BUFS-1:0] watch_mask;
-  logic                counting;
+  logic [NUM_BUFS-1:0] class_mask;
+  logic                watched;
+  logic                claimed;
+  logic                ready;
   logic                served;
   logic                passed;
 
+  for (genvar b = 0; b < NUM_BUFS; b++) begin : g_class
+    assign class_mask[b] = (b % NUM_CLASSES) == (32'(watch_buf) % NUM_CLASSES);
+  end
+
   assign watch_mask = NUM_BUFS'(1) << watch_buf;
-  assign counting   = ((elig[watch_out] & watch_mask) != '0) && (dut.buf_age[watch_buf] == AGE_MAX);
+  assign watched    = (waiting[watch_out] & watch_mask) != '0;
+  assign claimed    = (claim[watch_out] & watch_mask) != '0;
+  assign ready      = claimed && ((fits[watch_out] & watch_mask) != '0);
   assign served     = (start[watch_out] & watch_mask) != '0;
-  assign passed     = (start[watch_out] & ~watch_mask) != '0;
+  assign passed     = (start[watch_out] & class_mask & ~watch_mask) != '0;
 
   // --------------------------------------------------------------------------
-  // Wait bound
+  // Claim and wait bound
   // --------------------------------------------------------------------------
+  // A claimant with room arbitrates at the saturated age and stays eligible
+  // until it starts, so the turn bound below holds for it from the first
+  // cycle in which it has room.
+  logic               ready_q;
+  logic               counting;
+  logic [COUNT_W-1:0] others_q;
+
+  assign counting = ((elig[watch_out] & watch_mask) != '0) && (age[watch_out][watch_buf] == AGE_MAX);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= ready && !served;
+    end
+  end
+
   // others_q counts the packets of other row buffers that started on the
   // watched output since the watched head became eligible with a saturated
   // age.
-  logic [COUNT_W-1:0] others_q;
-
   always_ff @(posedge clk) begin
     if (!rst_n || !counting || served) begin
       others_q <= '0;
-    end else if (passed && (others_q != '1)) begin
+    end else if (((start[watch_out] & ~watch_mask) != '0) && (others_q != '1)) begin
       others_q <= others_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && claimed) begin
+      assert (!passed);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && ready_q) begin
+      assert (ready && counting);
     end
   end
 
@@ -220,9 +257,41 @@ module tile_switch_prf
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Cover
+  // --------------------------------------------------------------------------
+  // A long head with a saturated age is passed twice by packets of its
+  // class, once in a cycle in which it has room, and starts after holding
+  // the claim without room.
+  logic       saturated;
+  logic [1:0] passes_q;
+  logic       passed_fit_q;
+  logic       blocked_q;
+
+  assign saturated = dut.buf_age[watch_buf] == AGE_MAX;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !watched || served) begin
+      passes_q     <= '0;
+      passed_fit_q <= 1'b0;
+      blocked_q    <= 1'b0;
+    end else begin
+      if (passed && saturated && (passes_q != '1)) begin
+        passes_q <= passes_q + 1'b1;
+      end
+      if (passed && saturated && ((fits[watch_out] & watch_mask) != '0)) begin
+        passed_fit_q <= 1'b1;
+      end
+      if (claimed && !ready) begin
+        blocked_q <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
-      cover (counting && served && (others_q == COUNT_W'(BOUND)));
+      cover (served && (32'(dut.buf_length[watch_buf]) == MAX_PKT_FLITS - 1) &&
+             (passes_q >= 2'd2) && passed_fit_q && blocked_q);
     end
   end
 
