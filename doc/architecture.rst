@@ -1260,23 +1260,31 @@ round-robin pointer, so N - 1 does not hold there. The proof found this case
 with N 4 and 3-bit ages (four grants to others), and it needs a wait of
 2^AGE_BITS cycles at full size.
 
-tile-switch proves the claim rule of the subswitch (section 3.7) with no
-assumption on the room of the watched head. While a head holds the claim of
-its output and class, no packet of another row buffer of that class starts
-on that output. From the first cycle in which the claimant has room, at most
-TILE_DIM + 1 events take place on its output before it starts, where an
-event is the start of another packet or a cycle in which the output is free
-and starts nothing. With two local inputs the bound is three. Each other
-packet holds the output for at most MAX_PKT_FLITS cycles in which it does
-not wait for its row buffer, so the claimant starts within SWITCH_WAIT
-counted cycles, which a_switch_wait checks in simulation. The room itself
-rises only with the col_room_ret pulses of the environment, which may hold
-them back for as long as it likes, so the cycle bound from the claim
-follows from the drain of the column buffer (section 3.7) and is not part
-of the proof. The cover reaches a head of MAX_PKT_FLITS flits with a
-saturated age that two packets of its class pass while it waits, once in a
-cycle in which it has room, as in the case of section 10.3 that used to
-starve, and then shows it start after holding the claim without room.
+tile-switch proves the claim rule of the subswitch (section 3.7) without
+assuming that the watched head has room. It proves three properties.
+
+1. While a head holds the claim of its output and class, no packet of
+   another row buffer of that class starts on that output.
+2. A claimant that has room keeps the claim and its room, is eligible and
+   arbitrates at the saturated age in every later cycle until it starts.
+3. From a cycle in which an eligible head has a saturated arbitration age,
+   and for as long as it stays eligible, at most NUM_BUFS - 1 packets of
+   other row buffers start on that output before it starts.
+
+By 2 and 3, a claimant starts after at most NUM_BUFS - 1 other packets from
+the first cycle in which it has room. With four row buffers this is three,
+which equals TILE_DIM + 1, the packet count of SWITCH_WAIT. The proof does
+not count the idle cycles of the output or the flits of each packet, so the
+cycle figure of SWITCH_WAIT is checked by a_switch_wait in simulation only.
+The room rises only with the col_room_ret pulses of the environment, which
+may hold them back for as long as it likes, so the figure from the claim
+follows from the drain of the column buffer and is not part of the proof.
+The ages of arriving heads are free, so property 3 is stated from
+saturation, as before the claims. The cover reaches a head of
+MAX_PKT_FLITS flits with a saturated age that two packets of its class pass
+while it waits, once in a cycle in which it has room, as in the case of
+section 10.3 that used to starve, and then shows it start after holding the
+claim without room.
 
 tile-lanes proves the order and the wait bound of the lanes. A request waits
 on its lane while its slot holds an ungranted request and is not off its lane
@@ -1308,6 +1316,9 @@ mr_tile_switch_chk      a_switch_claim        Per output and row buffer, no othe
 mr_tile_switch_chk      a_switch_wait         Per output and row buffer, the claimant starts
                                               within SWITCH_WAIT counted cycles of having room,
                                               (TILE_DIM + 1) x MAX_PKT_FLITS
+mr_tile_switch_chk      a_switch_turn         Per output and row buffer, property 3 of
+                                              tile-switch with NUM_BUFS - 1, for a head with a
+                                              saturated age of its own
 mr_tile_slots_chk       a_lane_valid,         Per lane, the order of tile-lanes
                         a_lane_shown,
                         a_lane_age,
