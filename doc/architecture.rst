@@ -1226,13 +1226,22 @@ Proof            Unit and size                       Engine               Result
 ===============  ==================================  ===================  =========
 arb-order        mr_age_arb, N 4, ages of 3 bits     abc pdr              unbounded
 arb-wait         mr_age_arb, N 4, ages of 3 bits     abc pdr              unbounded
-tile-switch      mr_tile_switch, TILE_DIM 2, ages    abc pdr              unbounded
+tile-switch      mr_tile_switch, TILE_DIM 2, ages    abc pdr              undecided
                  of 2 bits
 tile-lanes       mr_tile_slots, TILE_DIM 2, ages of  smtbmc (yices)       unbounded
                  2 bits
 tx-credit        mr_tx at full size                  smtbmc (bitwuzla)    unbounded
 ibuf-free        mr_ibuf_free, 16 slots              smtbmc (bitwuzla)    unbounded
 ===============  ==================================  ===================  =========
+
+tile-switch has not passed since the claims of section 3.7. In the runs of
+``scripts/formal.sh tile-switch`` on the RTL with the claims, on a machine
+with a load average of 20 to 25, PDR proved properties 1 and 3 of section
+10.1 within four minutes and had not decided property 2 when the run
+stopped, so the line fails. Invariants for one claim per class, a claimant
+at the front of its row buffer and no stream from a row buffer whose front
+is a head, added as further assertions, slowed PDR down and were taken out
+again. The cover passes.
 
 The smtbmc proofs close by k-induction at a depth of 6 or less. The free
 list is proved with a copy of ``mr_pkg.sv`` in which IBUF_FLITS is 16 and
@@ -1260,8 +1269,10 @@ round-robin pointer, so N - 1 does not hold there. The proof found this case
 with N 4 and 3-bit ages (four grants to others), and it needs a wait of
 2^AGE_BITS cycles at full size.
 
-tile-switch proves the claim rule of the subswitch (section 3.7) without
-assuming that the watched head has room. It proves three properties.
+tile-switch checks the claim rule of the subswitch (section 3.7) without
+assuming that the watched head has room. Its three properties are listed
+below. Properties 1 and 3 are proved, and property 2 is undecided (section
+10).
 
 1. While a head holds the claim of its output and class, no packet of
    another row buffer of that class starts on that output.
@@ -1271,9 +1282,10 @@ assuming that the watched head has room. It proves three properties.
    and for as long as it stays eligible, at most NUM_BUFS - 1 packets of
    other row buffers start on that output before it starts.
 
-By 2 and 3, a claimant starts after at most NUM_BUFS - 1 other packets from
-the first cycle in which it has room. With four row buffers this is three,
-which equals TILE_DIM + 1, the packet count of SWITCH_WAIT. The proof does
+Together, 2 and 3 give that a claimant starts after at most NUM_BUFS - 1
+other packets from the first cycle in which it has room. With four row
+buffers this is three, which equals TILE_DIM + 1, the packet count of
+SWITCH_WAIT. The proof does
 not count the idle cycles of the output or the flits of each packet, so the
 cycle figure of SWITCH_WAIT is checked by a_switch_wait in simulation only.
 The room rises only with the col_room_ret pulses of the environment, which
@@ -1394,13 +1406,15 @@ ibuf-free    Only a held slot is released                The read engine release
 10.3 Not proved
 ---------------
 
-The switch proof bounds the wait of a head once it holds the claim. It
-does not bound the time until a waiting head is first picked, because the
-ages of arriving heads are free in the harness and an older head of the
-other class can keep winning the pick. Before the claim rule a head was a
-requester only while it had room, and a cover run on a variant of the
-harness, with ages of 3 bits, reached six passes of one saturated head in
-eleven cycles (section 3.7).
+Property 2 of tile-switch, that a claimant with room stays eligible at the
+saturated age until it starts, is undecided (section 10), so the wait of a
+claimant rests on properties 1 and 3 and on a_claim_room, a_claim_waiting
+and a_switch_wait in simulation. The proof does not bound the time until a
+waiting head is first picked, because the ages of arriving heads are free
+in the harness and an older head of the other class can keep winning the
+pick. Before the claim rule a head was a requester only while it had room,
+and a cover run on a variant of the harness, with ages of 3 bits, reached
+six passes of one saturated head in eleven cycles (section 3.7).
 
 The tile bounds are proved at TILE_DIM 2 only. At TILE_DIM 4 and 8 they are
 checked in simulation alone, with AGE_BITS at 10, where a saturated age is

@@ -684,6 +684,38 @@ ran beside it for its first 19 minutes and the synthesis of mr_ibuf
 throughout, on two cores. Only documents and the layout settings of
 mr_route, which no entry reads, changed after it.
 
+The claims of the tile switch (the Microarchitecture document, section 3.7)
+changed mr_tile_switch, its checker, the unit-tile service rules and the
+tile-switch harness after that run. On that RTL the entries below were run
+one by one on the shared machine, at a load average of 20 to 25, and not as
+a ``.ci/run``.
+
+=======================================  ==================================  =========
+Run                                      Result                              Wall time
+=======================================  ==================================  =========
+unit-tile, seed 1                        Pass at TILE_DIM 2 and 4            148 s
+unit-tile, seeds 2 and 3                 Pass, except seed 2 at TILE_DIM 2,
+                                         which misses the coverage goal of
+                                         cancels after their grant (15 of
+                                         20) as it does before the claims
+                                         (18 of 20)
+build-td2 and the 46 top2 tests          47 passed, 0 failed                 16 min
+build-td4                                Built                               1,473 s
+top4-random, seed 1                      Pass, 11,203 cycles                 103 s
+top4-hotspot-late, seed 1                Pass, the figures of section 3      129 s
+tile-switch                              Undecided (the Microarchitecture
+                                         document, section 10)
+tile-switch-cover                        Pass
+Verilator and slang lint of mr_tile and  Clean at TILE_DIM 2, 4 and 8
+mr_tile_switch, Yosys elaboration of
+mr_tile_switch
+=======================================  ==================================  =========
+
+top2-hotspot-late and top4-hotspot-late gave the waits of the table of
+section 3 exactly. The mutant check, the coverage entry, ``make lint`` and
+``make elab`` as a whole, the full-size build, the perf targets and the
+synthesis of mr_tile_switch were not run on this RTL.
+
 Before the TILE_DIM 8 and 4 entries moved to ``make test-full``, one
 ``.ci/run`` of the earlier list of 60 entries, in the same conditions, ended
 with 60 passed and 0 failed in 73 minutes, with no known failure. That run
