@@ -845,6 +845,8 @@ when it becomes the first ungranted request of its slot, so a packet only ages
 while it is the oldest of its input for that output and VC. A packet in a row
 or column buffer carries the age it had at dispatch, and the buffer counts on
 from it while the packet is at its head. Equal ages are broken round-robin.
+A head that holds a claim in the tile switch arbitrates at the saturated age
+there (section 3.7), and it still carries its own age to the column buffer.
 
 The age at dispatch is kept by the window entry in mr_ibuf and follows the
 same rule, so that the allocator, the tile switch and the output arbiter all
