@@ -1239,7 +1239,7 @@ ibuf-free        mr_ibuf_free, 16 slots              smtbmc (bitwuzla)    unboun
 tile-switch has not passed since the claims of section 3.7. In the runs of
 ``scripts/formal.sh tile-switch`` on the RTL with the claims, on a machine
 with a load average of 20 to 25, PDR proved properties 1 and 3 of section
-10.1 within four minutes and had not decided property 2 when the run
+10.1 within five minutes and had not decided property 2 when the run
 stopped, so the line fails. Invariants for one claim per class, a claimant
 at the front of its row buffer and no stream from a row buffer whose front
 is a head, added as further assertions, slowed PDR down and were taken out

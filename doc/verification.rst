@@ -712,9 +712,11 @@ mr_tile_switch
 =======================================  ==================================  =========
 
 top2-hotspot-late and top4-hotspot-late gave the waits of the table of
-section 3 exactly. The mutant check, the coverage entry, ``make lint`` and
-``make elab`` as a whole, the full-size build, the perf targets and the
-synthesis of mr_tile_switch were not run on this RTL.
+section 3 exactly. The rows M06 and M08 on mr_tile_switch were run with
+``scripts/mutant_run.sh``, and unit-tile killed them in 121 s and 93 s. The
+mutant check as a whole, the coverage entry, ``make lint`` and ``make elab``
+as a whole, the full-size build, the perf targets and the synthesis of
+mr_tile_switch were not run on this RTL.
 
 Before the TILE_DIM 8 and 4 entries moved to ``make test-full``, one
 ``.ci/run`` of the earlier list of 60 entries, in the same conditions, ended
