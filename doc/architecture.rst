@@ -756,6 +756,83 @@ mr_csr_chk         A swap is taken only when every input used the selected
                    bank and had drained the other one.
 =================  =========================================================
 
+3.7 Tile switch
+---------------
+
+Each tile holds one row buffer for every local input and class, and drives
+one column channel for every local output. The head at the front of a row
+buffer names its local output. An output sends one packet at a time, a flit
+per cycle while the row buffer of the packet holds its next flit. Before a
+head starts, the output takes length + 1 flits from its room counter for
+the class of the head. The counter (out_room) starts at COL_BUF_FLITS and
+rises with every col_room_ret pulse and with the refund of a packet that
+ends short (section 2.4). A head has room when the counter of its class
+exceeds its length.
+
+Each output picks its next packet with an age arbiter one cycle ahead, so
+that the arbiter sees flops only. The pick of cycle t - 1 starts in cycle t
+if the output is then free and the head is still eligible. Otherwise, when
+exactly one head is eligible, that head starts at once, which is the
+zero-load path.
+
+The oldest head of an output and class keeps its place while it waits for
+room. Each output holds one claim per class (claim_q). The arbiter takes
+heads without room as requesters, and a pick that has no room, in the cycle
+it is made or in the cycle it is due to start, takes the claim of its class
+and holds it until its head starts. While a head holds the claim, no other
+head of its class is eligible or a requester on that output, so the room of
+its class can only rise. Heads of the other class are not held back. Once
+the claimant has room it is a requester again and arbitrates at the
+saturated age, so that only heads with a saturated age can tie with it. The
+heads of one output take part in its arbitration as listed below.
+
+==========  ================================================================
+Term        Heads of one output
+==========  ================================================================
+Waiting     At the front of their row buffer, for this output
+Eligible    Waiting with room, of a class whose claim is free or their own
+Requester   Waiting, of a class whose claim is free, with or without room,
+            or a claimant with room. A claimant that starts from the pick
+            frees its class for the pick of the same cycle.
+==========  ================================================================
+
+While every waiting head has room the switch picks and starts exactly as it
+would without claims. Another head of the same class can pass a waiting head
+only before the waiting head has been picked without room, and only when it
+is older, wins a tie of ages or starts alone. A pick that has no room when
+it is due to start leaves the output idle for that cycle unless exactly one
+head is eligible.
+
+The rule gives the bounds below. A start is seen on the column channel one
+cycle later.
+
+- While a head holds the claim, no packet of its class other than its own
+  starts on that output.
+- A head that holds the claim starts at most SWITCH_WAIT = (TILE_DIM + 1) x
+  MAX_PKT_FLITS cycles after the first cycle in which its room exceeds its
+  length (27 at TILE_DIM 2, 45 at 4 and 81 at 8). Cycles in which the
+  packet on the output waits for its next flit from the row bus are not
+  counted. In between, the output sends the packet that is sent or starts
+  in that cycle and at most one packet from each row buffer of the other
+  class, each of which may be replaced by one idle cycle.
+- A head with a saturated age that stays eligible sees at most NUM_BUFS - 1
+  packets of other row buffers start on its output before its own, as
+  without claims.
+
+The room of a claimant rises by one for every flit of its class that the
+column buffer returns, and it needs at most MAX_PKT_FLITS of them. In mr_col
+a flit is returned to the counter COL_RET = 4 cycles after its start at the
+earliest. When that column buffer is popped in every cycle in which it holds
+a flit and every packet streams at one flit per cycle, the claimant
+therefore has room at most MAX_PKT_FLITS + COL_RET - 1 = 12 cycles after it
+takes the claim. It starts at most 12 + SWITCH_WAIT cycles after it takes
+the claim, which is 39 cycles at TILE_DIM 2, 57 at 4 and 93 at 8.
+
+Before this rule a head was a requester only while it had room. A 9-flit
+head whose room reached its length only in the cycle in which another pick
+started was passed again at every start, so a long packet that shared its
+output and class with a stream of short packets had no bound.
+
 4 Pipeline and latency
 ======================
 
@@ -794,6 +871,8 @@ when it becomes the first ungranted request of its slot, so a packet only ages
 while it is the oldest of its input for that output and VC. A packet in a row
 or column buffer carries the age it had at dispatch, and the buffer counts on
 from it while the packet is at its head. Equal ages are broken round-robin.
+A head that holds a claim in the tile switch arbitrates at the saturated age
+there (section 3.7), and it still carries its own age to the column buffer.
 
 The age at dispatch is kept by the window entry in mr_ibuf and follows the
 same rule, so that the allocator, the tile switch and the output arbiter all
@@ -1194,13 +1273,22 @@ Proof            Unit and size                       Engine               Result
 ===============  ==================================  ===================  =========
 arb-order        mr_age_arb, N 4, ages of 3 bits     abc pdr              unbounded
 arb-wait         mr_age_arb, N 4, ages of 3 bits     abc pdr              unbounded
-tile-switch      mr_tile_switch, TILE_DIM 2, ages    abc pdr              unbounded
+tile-switch      mr_tile_switch, TILE_DIM 2, ages    abc pdr              undecided
                  of 2 bits
 tile-lanes       mr_tile_slots, TILE_DIM 2, ages of  smtbmc (yices)       unbounded
                  2 bits
 tx-credit        mr_tx at full size                  smtbmc (bitwuzla)    unbounded
 ibuf-free        mr_ibuf_free, 16 slots              smtbmc (bitwuzla)    unbounded
 ===============  ==================================  ===================  =========
+
+tile-switch has not passed since the claims of section 3.7. In the runs of
+``scripts/formal.sh tile-switch`` on the RTL with the claims, on a machine
+with a load average of 20 to 25, PDR proved properties 1 and 3 of section
+10.1 within five minutes and had not decided property 2 when the run
+stopped, so the line fails. Invariants for one claim per class, a claimant
+at the front of its row buffer and no stream from a row buffer whose front
+is a head, added as further assertions, slowed PDR down and were taken out
+again. The cover passes.
 
 The smtbmc proofs close by k-induction at a depth of 6 or less. The free
 list is proved with a copy of ``mr_pkg.sv`` in which IBUF_FLITS is 16 and
@@ -1228,15 +1316,34 @@ round-robin pointer, so N - 1 does not hold there. The proof found this case
 with N 4 and 3-bit ages (four grants to others), and it needs a wait of
 2^AGE_BITS cycles at full size.
 
-tile-switch proves the wait bound of the subswitch. A head is eligible for its
-local output when it is at the front of its row buffer and the column buffer
-of its class has room for its length + 1 flits. From the cycle in which an
-eligible head has a saturated age, and for as long as it stays eligible, at
-most NUM_BUFS - 1 packets of other row buffers start on that output before it
-starts. With four row buffers the bound is three, and the cover shows a head
-that starts after exactly three others. The bound counts packets, not cycles,
-because a packet that has started streams at the pace of its own row bus. The
-ages of arriving heads are free, so the bound is stated from saturation.
+tile-switch checks the claim rule of the subswitch (section 3.7) without
+assuming that the watched head has room. Its three properties are listed
+below. Properties 1 and 3 are proved, and property 2 is undecided (section
+10).
+
+1. While a head holds the claim of its output and class, no packet of
+   another row buffer of that class starts on that output.
+2. A claimant that has room keeps the claim and its room, is eligible and
+   arbitrates at the saturated age in every later cycle until it starts.
+3. From a cycle in which an eligible head has a saturated arbitration age,
+   and for as long as it stays eligible, at most NUM_BUFS - 1 packets of
+   other row buffers start on that output before it starts.
+
+Together, 2 and 3 give that a claimant starts after at most NUM_BUFS - 1
+other packets from the first cycle in which it has room. With four row
+buffers this is three, which equals TILE_DIM + 1, the packet count of
+SWITCH_WAIT. The proof does
+not count the idle cycles of the output or the flits of each packet, so the
+cycle figure of SWITCH_WAIT is checked by a_switch_wait in simulation only.
+The room rises only with the col_room_ret pulses of the environment, which
+may hold them back for as long as it likes, so the figure from the claim
+follows from the drain of the column buffer and is not part of the proof.
+The ages of arriving heads are free, so property 3 is stated from
+saturation, as before the claims. The cover reaches a head of
+MAX_PKT_FLITS flits with a saturated age that two packets of its class pass
+while it waits, once in a cycle in which it has room, as in the case of
+section 10.3 that used to starve, and then shows it start after holding the
+claim without room.
 
 tile-lanes proves the order and the wait bound of the lanes. A request waits
 on its lane while its slot holds an ungranted request and is not off its lane
@@ -1260,8 +1367,17 @@ listed below.
 ======================  ====================  ================================================
 Checker                 Assertion             Condition
 ======================  ====================  ================================================
-mr_tile_switch_chk      a_switch_wait         Per output and row buffer, the switch bound of
-                                              tile-switch with NUM_BUFS - 1
+mr_tile_switch_chk      a_claim_one,          Per output and class at most one claimant, which
+                        a_claim_waiting,      waits at the front of its row buffer, and whose
+                        a_claim_room          room does not fall while it holds the claim
+mr_tile_switch_chk      a_switch_claim        Per output and row buffer, no other packet of
+                                              the class starts while the head holds the claim
+mr_tile_switch_chk      a_switch_wait         Per output and row buffer, the claimant starts
+                                              within SWITCH_WAIT counted cycles of having room,
+                                              (TILE_DIM + 1) x MAX_PKT_FLITS
+mr_tile_switch_chk      a_switch_turn         Per output and row buffer, property 3 of
+                                              tile-switch with NUM_BUFS - 1, for a head with a
+                                              saturated age of its own
 mr_tile_slots_chk       a_lane_valid,         Per lane, the order of tile-lanes
                         a_lane_shown,
                         a_lane_age,
@@ -1337,23 +1453,27 @@ ibuf-free    Only a held slot is released                The read engine release
 10.3 Not proved
 ---------------
 
-The switch bound holds only while the head stays eligible. A head that is
-eligible in some cycles and not in others is not protected by it, because
-the arbiter picks one cycle ahead and leaves out a head that cannot go in
-that cycle. When the column room of its class reaches the length of the
-head only in the cycle in which another pick starts, the head is passed
-again at every start. A cover run on a variant of the harness, with ages of
-3 bits, reached six such passes of one saturated head in eleven cycles. A
-long packet that shares its output and class with a stream of short packets
-is exposed to this, and no bound in cycles or grants is proved for it.
+Property 2 of tile-switch, that a claimant with room stays eligible at the
+saturated age until it starts, is undecided (section 10), so the wait of a
+claimant rests on properties 1 and 3 and on a_claim_room, a_claim_waiting
+and a_switch_wait in simulation. The proof does not bound the time until a
+waiting head is first picked, because the ages of arriving heads are free
+in the harness and an older head of the other class can keep winning the
+pick. Before the claim rule a head was a requester only while it had room,
+and a cover run on a variant of the harness, with ages of 3 bits, reached
+six passes of one saturated head in eleven cycles (section 3.7).
 
 The tile bounds are proved at TILE_DIM 2 only. At TILE_DIM 4 and 8 they are
 checked in simulation alone, with AGE_BITS at 10, where a saturated age is
-rarely reached. The lane bound of TILE_DIM - 1 is not known to hold beyond
+rarely reached. The claim rule does not depend on ages, and its assertions
+hold at every size. The lane bound of TILE_DIM - 1 is not known to hold beyond
 two inputs, since arb-wait shows that a served requester can overtake a
 waiting one again once both ages have saturated. The checker therefore
 uses 2 (TILE_DIM - 1), which arb-wait proves for the arbiter alone and
-which is not proved for the lanes. Neither bound counts cycles, because the
-allocator may leave a lane ungranted for want of credits. The properties of
+which is not proved for the lanes. The lane bound does not count cycles,
+because the allocator may leave a lane ungranted for want of credits. The
+switch bound counts cycles only from the cycle in which the claimant has
+room, and its figure from the claim assumes the drain of section 3.7. The
+properties of
 arb-order other than the wait bound hold for every use and are checked in
 simulation in every instance by ``mr_age_arb_chk``.

@@ -786,6 +786,8 @@ M04, which was also waived, left the table when the four-request window
 removed its line.
 M43 left the table when the request window was rebuilt per input VC and its
 line was removed, and M01, M02, M03 and M44 moved with their lines.
+M06 moved with its line when the tile switch took the claims of section 3.7
+of the Microarchitecture document.
 
 6.3 Outcomes
 ------------
@@ -867,6 +869,40 @@ mr_route, which no entry reads, changed after it. top2-long-head,
 top2-alt-same and the alternate rule of the reference model came later, and
 with them top2-long-head, top2-alt-same and top2-window-deny fail on that RTL
 (section 2.5).
+
+The claims of the tile switch (the Microarchitecture document, section 3.7)
+changed mr_tile_switch, its checker, the unit-tile service rules and the
+tile-switch harness after that run. On that RTL the entries below were run
+one by one on the shared machine, at a load average of 20 to 25, and not as
+a ``.ci/run``.
+
+=======================================  ==================================  =========
+Run                                      Result                              Wall time
+=======================================  ==================================  =========
+unit-tile, seed 1                        Pass at TILE_DIM 2 and 4            148 s
+unit-tile, seeds 2 and 3                 Pass, except seed 2 at TILE_DIM 2,
+                                         which misses the coverage goal of
+                                         cancels after their grant (15 of
+                                         20) as it does before the claims
+                                         (18 of 20)
+build-td2 and the 46 top2 tests          47 passed, 0 failed                 16 min
+build-td4                                Built                               1,473 s
+top4-random, seed 1                      Pass, 11,203 cycles                 103 s
+top4-hotspot-late, seed 1                Pass, the figures of section 3      129 s
+tile-switch                              Undecided (the Microarchitecture
+                                         document, section 10)
+tile-switch-cover                        Pass
+Verilator and slang lint of mr_tile and  Clean at TILE_DIM 2, 4 and 8
+mr_tile_switch, Yosys elaboration of
+mr_tile_switch
+=======================================  ==================================  =========
+
+top2-hotspot-late and top4-hotspot-late gave the waits of the table of
+section 3 exactly. The rows M06 and M08 on mr_tile_switch were run with
+``scripts/mutant_run.sh``, and unit-tile killed them in 121 s and 93 s. The
+mutant check as a whole, the coverage entry, ``make lint`` and ``make elab``
+as a whole, the full-size build, the perf targets and the synthesis of
+mr_tile_switch were not run on this RTL.
 
 Before the TILE_DIM 8 and 4 entries moved to ``make test-full``, one
 ``.ci/run`` of the earlier list of 60 entries, in the same conditions, ended
