@@ -290,6 +290,8 @@ moving_q        1      Denied or held back too long, waiting for its
 room_fit_q      1      The row buffer has room for the whole packet
 older_q         28     Per input VC, one bit per pair of places, set when
                        the lower place entered first
+same_q          28     Per input VC, one bit per pair of places, set when
+                       both routed places have the same target (3.1.3)
 turn_q          3      Per row buffer, the input VC served next (3.4)
 ==============  =====  =====================================================
 
@@ -328,6 +330,11 @@ Move to the alternate     Cycle the alternate arrives from the
                           descriptor RAM (section 3.5)
 ========================  ===========================================
 
+A routed packet enters with its route from the descriptor RAM, and the
+alternate of a move comes from the same read port, so these two events never
+fall in one cycle and share one compare. A route result has a compare of its
+own.
+
 Between compares count_q is kept up to date from the request bus and gnt.
 It rises by one when a request of the same target is on the bus and the
 entry has not requested. It falls when gnt of the entry's output column
@@ -348,8 +355,14 @@ A routed entry that is not dropped, has not requested and is not waiting
 for its alternate is a candidate when the rules below allow it.
 
 - No older entry of its input VC that has not requested has the same
-  target. The eight routes of a VC are compared with each other every cycle
-  (28 pairs per VC, 224 per input), and older_q gives the order. Route
+  target. same_q holds the result of the target compare for each of the 28
+  pairs of places of a VC, and older_q gives the order. A pair is written
+  in the cycle one of its places takes a route, from the compares of
+  section 3.1.2, and when both take a route in that cycle (one from a
+  result, one from the descriptor RAM) the two new targets are compared. A
+  place that enters without its route leaves its pairs unchanged until its
+  result arrives, which is allowed because the rule looks only at routed
+  entries. Route
   results return in head order and the fill passes over a packet whose
   result is still due, so an older entry of a VC is always routed before a
   younger one and every candidate is compared with all older ones. An older

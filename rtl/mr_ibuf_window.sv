@@ -140,6 +140,55 @@ module mr_ibuf_window
     return result;
   endfunction
 
+  // Per-entry counters are built bit by bit, two gates a bit for the
+  // increment and a multiplexer a bit for the compare, because the generic
+  // adders cost several times that in every one of the 64 entries.
+  function automatic logic [TIMEOUT_BITS-1:0] wait_plus_one(input logic [TIMEOUT_BITS-1:0] count);
+    logic [TIMEOUT_BITS-1:0] result;
+    logic                    carry;
+    carry = 1'b1;
+    for (int i = 0; i < TIMEOUT_BITS; i++) begin
+      result[i] = count[i] ^ carry;
+      carry     = carry & count[i];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [AGE_BITS-1:0] age_plus_one(input logic [AGE_BITS-1:0] count);
+    logic [AGE_BITS-1:0] result;
+    logic                carry;
+    carry = 1'b1;
+    for (int i = 0; i < AGE_BITS; i++) begin
+      result[i] = count[i] ^ carry;
+      carry     = carry & count[i];
+    end
+    return result;
+  endfunction
+
+  // count >= limit, from the lowest bit up
+  function automatic logic at_least(input logic [TIMEOUT_BITS-1:0] count,
+                                    input logic [TIMEOUT_BITS-1:0] limit);
+    logic result;
+    result = 1'b1;
+    for (int i = 0; i < TIMEOUT_BITS; i++) begin
+      result = limit[i] ? (count[i] & result) : (count[i] | result);
+    end
+    return result;
+  endfunction
+
+  // room > length, that is room >= length + 1 flits
+  function automatic logic fits(input logic [ROOM_BITS-1:0] room,
+                                input logic [LEN_BITS-1:0] length);
+    logic [ROOM_BITS-1:0] limit;
+    logic                 result;
+    limit  = ROOM_BITS'(length);
+    result = 1'b0;
+    for (int i = 0; i < ROOM_BITS; i++) begin
+      result = limit[i] ? (room[i] & result) : (room[i] | result);
+    end
+    return result;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Entry state
   // --------------------------------------------------------------------------
@@ -215,14 +264,19 @@ module mr_ibuf_window
   // --------------------------------------------------------------------------
   // Target counts
   // --------------------------------------------------------------------------
-  entry_vec_t moving_q;
-  entry_vec_t move_hit;
-  entry_vec_t slot_ok;
-  entry_vec_t held;
-  entry_vec_t promote;
-  logic       bus_request;
+  entry_vec_t                   moving_q;
+  entry_vec_t                   move_hit;
+  entry_vec_t                   slot_ok;
+  entry_vec_t                   held;
+  entry_vec_t                   promote;
+  entry_vec_t                   desc_same;
+  entry_vec_t                   result_same;
+  logic       [TARGET_BITS-1:0] desc_target;
+  logic                         bus_request;
 
   assign bus_request = req_valid && !req.cancel;
+  assign desc_target = (move_hit != '0) ? {alt_route.alt_port, alt_route.alt_vc} :
+      {enter_route.out_port, enter_route.out_vc};
 
   mr_ibuf_window_count u_count (
       .clk            (clk),
@@ -233,11 +287,10 @@ module mr_ibuf_window
       .entry_granted  (granted_q),
       .entry_target   (target),
       .enter_hit      (enter_routed ? enter_hit : '0),
-      .enter_target   ({enter_route.out_port, enter_route.out_vc}),
+      .move_hit       (move_hit),
+      .desc_target    (desc_target),
       .route_hit      (route_hit),
       .result_target  ({result_route.out_port, result_route.out_vc}),
-      .move_hit       (move_hit),
-      .move_target    ({alt_route.alt_port, alt_route.alt_vc}),
       .bus_valid      (bus_request),
       .bus_target     ({req.out_port, req.out_vc}),
       .gnt_valid      (gnt_valid),
@@ -245,8 +298,56 @@ module mr_ibuf_window
       .answered       (grant_hit | deny_hit),
       .slot_ok        (slot_ok),
       .held           (held),
-      .promote        (promote)
+      .promote        (promote),
+      .desc_same      (desc_same),
+      .result_same    (result_same)
   );
+
+  // --------------------------------------------------------------------------
+  // Target pairs within a VC
+  // --------------------------------------------------------------------------
+  // same_q holds, for every pair of places of a VC that are both routed,
+  // whether their stored targets are equal. A pair is written only in the
+  // cycle a routed place takes a new route, from the compares of the target
+  // counts, so the order rule needs no compares of its own. A place that
+  // enters without its route is written again when the result arrives. Two
+  // places of one VC can take their routes in one cycle, one from the route
+  // result and one from the descriptor RAM, and then the two new targets are
+  // compared with each other.
+  logic       [NUM_VCS-1:0][NUM_PAIRS-1:0] same_q;
+  entry_vec_t                              from_desc;
+  entry_vec_t                              new_route;
+  logic                                    result_desc;
+
+  always_comb begin
+    from_desc   = (enter_routed ? enter_hit : '0) | (move_hit & ~route_hit);
+    new_route   = from_desc | route_hit;
+    result_desc = {result_route.out_port, result_route.out_vc} == desc_target;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      same_q <= '1;
+    end else begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int low = 0; low < WINDOW_K; low++) begin
+          for (int high = low + 1; high < WINDOW_K; high++) begin
+            logic [TAG_BITS-1:0] l;
+            logic [TAG_BITS-1:0] h;
+            l = TAG_BITS'(v * WINDOW_K + low);
+            h = TAG_BITS'(v * WINDOW_K + high);
+            if (new_route[l] && new_route[h]) begin
+              same_q[v][pair_index(low, high)] <= result_desc;
+            end else if (new_route[h]) begin
+              same_q[v][pair_index(low, high)] <= from_desc[h] ? desc_same[l] : result_same[l];
+            end else if (new_route[l]) begin
+              same_q[v][pair_index(low, high)] <= from_desc[l] ? desc_same[h] : result_same[h];
+            end
+          end
+        end
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Request choice
@@ -280,7 +381,7 @@ module mr_ibuf_window
         for (int high = low + 1; high < WINDOW_K; high++) begin
           logic same;
           logic low_first;
-          same = target[v*WINDOW_K+low] == target[v*WINDOW_K+high];
+          same = same_q[v][pair_index(low, high)];
           low_first = older_q[v][pair_index(low, high)];
           if ((same || moving_q[v*WINDOW_K+low]) && unrequested[v*WINDOW_K+low] && low_first) begin
             order_ok[v*WINDOW_K+high] = 1'b0;
@@ -321,19 +422,27 @@ module mr_ibuf_window
       .any   (req_any)
   );
 
+  // The winner is one-hot, so its tag is the OR of the indices of its bit.
+  logic [TAG_BITS-1:0] pick_tag;
+
   always_comb begin
     req_win    = cancel_any ? '0 : pick_win;
     cancel_win = cancel_any ? pick_win : '0;
-    req_d      = '0;
+    pick_tag   = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       if (pick_win[e]) begin
-        req_d.out_port = req_d.out_port | route_q[e].out_port;
-        req_d.out_vc   = req_d.out_vc | route_q[e].out_vc;
-        req_d.length   = req_d.length | length_q[e];
-        req_d.tag      = req_d.tag | TAG_BITS'(e);
-        req_d.has_alt  = req_d.has_alt | route_q[e].has_alt;
-        req_d.order    = req_d.order | {route_q[e].ordered, route_q[e].bank};
+        pick_tag = pick_tag | TAG_BITS'(e);
       end
+    end
+
+    req_d = '0;
+    if (req_any) begin
+      req_d.out_port = route_q[pick_tag].out_port;
+      req_d.out_vc   = route_q[pick_tag].out_vc;
+      req_d.length   = length_q[pick_tag];
+      req_d.tag      = pick_tag;
+      req_d.has_alt  = route_q[pick_tag].has_alt;
+      req_d.order    = {route_q[pick_tag].ordered, route_q[pick_tag].bank};
     end
     req_d.cancel = cancel_any;
   end
@@ -379,7 +488,7 @@ module mr_ibuf_window
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      room_fit_d[e] = room_d[entry_buf[e]] > ROOM_BITS'(length_q[e]);
+      room_fit_d[e] = fits(room_d[entry_buf[e]], length_q[e]);
     end
   end
 
@@ -580,8 +689,8 @@ module mr_ibuf_window
             age_q[e] <= '0;
           end else if (promote[e]) begin
             age_q[e] <= on_bus[e] ? AGE_BITS'(1) : AGE_BITS'(2);
-          end else if (valid_q[e] && !held[e] && (age_q[e] != AGE_MAX)) begin
-            age_q[e] <= age_q[e] + 1'b1;
+          end else if (valid_q[e] && !held[e] && !(&age_q[e])) begin
+            age_q[e] <= age_plus_one(age_q[e]);
           end
         end
       end
@@ -598,8 +707,12 @@ module mr_ibuf_window
   // not requested counts only the cycles in a row that the slot rule holds
   // it back.
   logic [TIMEOUT_BITS-1:0] expire_at;
+  logic                    timeout_on;
+  logic                    timeout_one;
 
   assign expire_at = (reroute_timeout > TIMEOUT_BITS'(2)) ? reroute_timeout - TIMEOUT_BITS'(2) : '0;
+  assign timeout_on = reroute_timeout != '0;
+  assign timeout_one = reroute_timeout == TIMEOUT_BITS'(1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -612,12 +725,12 @@ module mr_ibuf_window
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (req_win[e] || enter_hit[e] || (!requested_q[e] && !blocked[e])) begin
           wait_q[e]   <= '0;
-          expire_q[e] <= reroute_timeout == TIMEOUT_BITS'(1);
+          expire_q[e] <= timeout_one;
         end else begin
           if (!expire_q[e]) begin
-            wait_q[e] <= wait_q[e] + 1'b1;
+            wait_q[e] <= wait_plus_one(wait_q[e]);
           end
-          expire_q[e] <= (reroute_timeout != '0) && (wait_q[e] >= expire_at);
+          expire_q[e] <= timeout_on && at_least(wait_q[e], expire_at);
         end
 
         if (enter_hit[e] || grant_hit[e] || deny_hit[e]) begin

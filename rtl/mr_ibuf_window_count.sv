@@ -20,11 +20,10 @@ module mr_ibuf_window_count
 
     // new targets
     input logic [NUM_ENTRIES-1:0] enter_hit,
-    input logic [TARGET_BITS-1:0] enter_target,
+    input logic [NUM_ENTRIES-1:0] move_hit,
+    input logic [TARGET_BITS-1:0] desc_target,
     input logic [NUM_ENTRIES-1:0] route_hit,
     input logic [TARGET_BITS-1:0] result_target,
-    input logic [NUM_ENTRIES-1:0] move_hit,
-    input logic [TARGET_BITS-1:0] move_target,
 
     // request bus and answers
     input logic                      bus_valid,
@@ -35,7 +34,11 @@ module mr_ibuf_window_count
 
     output logic [NUM_ENTRIES-1:0] slot_ok,
     output logic [NUM_ENTRIES-1:0] held,
-    output logic [NUM_ENTRIES-1:0] promote
+    output logic [NUM_ENTRIES-1:0] promote,
+
+    // stored targets equal to each new target
+    output logic [NUM_ENTRIES-1:0] desc_same,
+    output logic [NUM_ENTRIES-1:0] result_same
 );
 
   typedef logic [REQ_COUNT_BITS-1:0] count_t;
@@ -67,25 +70,21 @@ module mr_ibuf_window_count
   // --------------------------------------------------------------------------
   // The set counted is the one that count_q holds in the next cycle: pending
   // requests not answered now. The winner of this cycle is not pending yet,
-  // and the request on the bus is.
-  logic   [NUM_ENTRIES-1:0] enter_same;
-  logic   [NUM_ENTRIES-1:0] result_same;
-  logic   [NUM_ENTRIES-1:0] move_same;
-  count_t                   enter_count;
+  // and the request on the bus is. A routed packet that enters and a packet
+  // that moves take their targets from the one read port of the descriptor
+  // RAM, so they never meet and share one compare.
+  count_t                   desc_count;
   count_t                   result_count;
-  count_t                   move_count;
 
   always_comb begin
     pending = entry_valid & entry_requested & ~entry_granted;
     counted = pending & ~answered;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      enter_same[e]  = entry_target[e] == enter_target;
+      desc_same[e]   = entry_target[e] == desc_target;
       result_same[e] = entry_target[e] == result_target;
-      move_same[e]   = entry_target[e] == move_target;
     end
-    enter_count  = count_bits(counted & enter_same);
+    desc_count   = count_bits(counted & desc_same);
     result_count = count_bits(counted & result_same);
-    move_count   = count_bits(counted & move_same);
   end
 
   // --------------------------------------------------------------------------
@@ -149,11 +148,11 @@ module mr_ibuf_window_count
 
       fresh[e] = enter_hit[e] || route_hit[e] || move_hit[e];
       if (enter_hit[e]) begin
-        count_d[e] = enter_count;
+        count_d[e] = desc_count;
       end else if (route_hit[e]) begin
         count_d[e] = result_count;
       end else if (move_hit[e]) begin
-        count_d[e] = move_count;
+        count_d[e] = desc_count;
       end
 
       slot_ok[e] = (count_q[e] + count_t'(bus_same[e])) < count_t'(REQ_SLOT_DEPTH);

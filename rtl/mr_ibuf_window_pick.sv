@@ -38,9 +38,14 @@ module mr_ibuf_window_pick
   logic [    NUM_VCS-1:0][AGE_BITS-1:0] vc_age;
   logic [    NUM_VCS-1:0]               vc_gnt;
 
+  // The first candidate of a VC is one-hot, so its place is the OR of the
+  // indices of its bit. The age of a VC without a candidate is not used.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      vc_age[v] = '0;
+      logic [WIN_BITS-1:0]               place;
+      logic [WINDOW_K-1:0][AGE_BITS-1:0] ages;
+      place = '0;
+      ages  = age[v*WINDOW_K+:WINDOW_K];
       for (int p = 0; p < WINDOW_K; p++) begin
         first[v*WINDOW_K+p] = cand[v*WINDOW_K+p];
         for (int q = 0; q < WINDOW_K; q++) begin
@@ -49,9 +54,10 @@ module mr_ibuf_window_pick
           end
         end
         if (first[v*WINDOW_K+p]) begin
-          vc_age[v] = vc_age[v] | age[v*WINDOW_K+p];
+          place = place | WIN_BITS'(p);
         end
       end
+      vc_age[v] = ages[place];
       vc_req[v] = cand[v*WINDOW_K+:WINDOW_K] != '0;
     end
   end

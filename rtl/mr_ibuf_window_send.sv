@@ -55,6 +55,23 @@ module mr_ibuf_window_send
     return pairs[low*(2*WINDOW_K-low-1)/2+(high-low-1)] ^ (a > b);
   endfunction
 
+  // index of the lowest set bit, by a tree of halves
+  function automatic logic [TAG_BITS-1:0] lowest(input logic [NUM_ENTRIES-1:0] bits);
+    logic [NUM_ENTRIES-1:0] any;
+    logic [   TAG_BITS-1:0] index[NUM_ENTRIES];
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      any[i]   = bits[i];
+      index[i] = '0;
+    end
+    for (int level = 0; level < TAG_BITS; level++) begin
+      for (int i = 0; i < (NUM_ENTRIES >> (level + 1)); i++) begin
+        index[i] = any[2*i] ? index[2*i] : (index[2*i+1] | (TAG_BITS'(1) << level));
+        any[i]   = any[2*i] | any[2*i+1];
+      end
+    end
+    return any[0] ? index[0] : '0;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Fast start
   // --------------------------------------------------------------------------
@@ -89,10 +106,10 @@ module mr_ibuf_window_send
   // buffer of a packet that leaves now is busy in the next cycle, which
   // covers the stale candidates of that buffer.
   logic [NUM_ENTRIES-1:0]               first;
-  logic [NUM_ENTRIES-1:0][NUM_BUFS-1:0] buf_hot;
+  logic [NUM_ENTRIES-1:0][NUM_BUFS-1:0] first_hot;
   logic [   NUM_BUFS-1:0][ NUM_VCS-1:0] buf_vcs;
   logic [    NUM_VCS-1:0][NUM_BUFS-1:0] vc_turn;
-  logic [    VC_BITS-1:0]               turn_q   [NUM_BUFS];
+  logic [    VC_BITS-1:0]               turn_q    [NUM_BUFS];
   logic [NUM_ENTRIES-1:0]               ready_d;
   logic [NUM_ENTRIES-1:0]               ready_q;
   logic [NUM_ENTRIES-1:0]               behind_d;
@@ -126,31 +143,47 @@ module mr_ibuf_window_send
       end
     end
 
+    // row buffer of each first packet, decoded by class and column
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      logic [TILE_DIM-1:0] col_hot;
-      col_hot    = TILE_DIM'(1) << entry_buf[e][TILE_BITS-1:0];
-      buf_hot[e] = entry_buf[e][BUF_BITS-1] ? {col_hot, TILE_DIM'(0)} : {TILE_DIM'(0), col_hot};
+      logic [NUM_CLASSES-1:0] class_first;
+      logic [   TILE_DIM-1:0] col_hot;
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        class_first[k] = first[e] && (entry_buf[e][BUF_BITS-1] == 1'(k));
+      end
+      for (int c = 0; c < TILE_DIM; c++) begin
+        col_hot[c] = entry_buf[e][TILE_BITS-1:0] == TILE_BITS'(c);
+      end
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        for (int c = 0; c < TILE_DIM; c++) begin
+          first_hot[e][k*TILE_DIM+c] = class_first[k] && col_hot[c];
+        end
+      end
     end
 
     for (int b = 0; b < NUM_BUFS; b++) begin
       logic [NUM_VCS-1:0] after;
       logic [NUM_VCS-1:0] turn;
+      logic               seen;
       for (int v = 0; v < NUM_VCS; v++) begin
         buf_vcs[b][v] = 1'b0;
         for (int p = 0; p < WINDOW_K; p++) begin
-          buf_vcs[b][v] = buf_vcs[b][v] || (first[v*WINDOW_K+p] && buf_hot[v*WINDOW_K+p][b]);
+          buf_vcs[b][v] = buf_vcs[b][v] || first_hot[v*WINDOW_K+p][b];
         end
         after[v] = buf_vcs[b][v] && (VC_BITS'(v) >= turn_q[b]);
       end
       after = (after != '0) ? after : buf_vcs[b];
-      turn  = after & ~(after - 1'b1);
+      seen  = 1'b0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        turn[v] = after[v] && !seen;
+        seen    = seen || after[v];
+      end
       for (int v = 0; v < NUM_VCS; v++) begin
         vc_turn[v][b] = turn[v];
       end
     end
 
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      ready_d[e] = first[e] && ((vc_turn[e/WINDOW_K] & buf_hot[e]) != '0) && room_fit_next[e];
+      ready_d[e] = first[e] && vc_turn[e/WINDOW_K][entry_buf[e]] && room_fit_next[e];
       ready[e] = ready_q[e] && granted_live[e] && !behind_q[e]
                  && !(busy_valid && (busy_buf == entry_buf[e]));
     end
@@ -177,24 +210,28 @@ module mr_ibuf_window_send
   logic [   TAG_BITS-1:0] drop_entry;
   logic [   TAG_BITS-1:0] last_q;
 
-  always_comb begin
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      ready_after[e] = ready[e] && (TAG_BITS'(e) > last_q);
-    end
-    ready_from  = (ready_after != '0) ? ready_after : ready;
-    ready_entry = '0;
-    drop_entry  = '0;
-    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
-      if (ready_from[e]) begin
-        ready_entry = TAG_BITS'(e);
-      end
-      if (drop_cand[e]) begin
-        drop_entry = TAG_BITS'(e);
-      end
-    end
+  logic [    NUM_VCS-1:0] vc_after;
+  logic [    NUM_VCS-1:0] vc_last;
+  logic [   WINDOW_K-1:0] place_after;
 
-    sel_drop  = drop_cand != '0;
-    sel_push  = (sel_drop || (ready != '0)) && queue_space;
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      vc_after[v] = VC_BITS'(v) > last_q[TAG_BITS-1-:VC_BITS];
+      vc_last[v]  = VC_BITS'(v) == last_q[TAG_BITS-1-:VC_BITS];
+    end
+    for (int p = 0; p < WINDOW_K; p++) begin
+      place_after[p] = WIN_BITS'(p) > last_q[WIN_BITS-1:0];
+    end
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      ready_after[e] = ready[e] && (vc_after[e/WINDOW_K] || (vc_last[e/WINDOW_K]
+                                                              && place_after[e%WINDOW_K]));
+    end
+    ready_from = (ready_after != '0) ? ready_after : ready;
+    ready_entry = lowest(ready_from);
+    drop_entry = lowest(drop_cand);
+
+    sel_drop = drop_cand != '0;
+    sel_push = (sel_drop || (ready != '0)) && queue_space;
     sel_entry = sel_drop ? drop_entry : ready_entry;
   end
 

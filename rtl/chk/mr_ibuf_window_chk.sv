@@ -28,12 +28,14 @@ module mr_ibuf_window_chk
     input logic                      gnt_valid [TILE_DIM],
     input mr_gnt_t                   gnt       [TILE_DIM],
 
-    // window entry and dispatch
-    input logic                enter_valid,
-    input logic [TAG_BITS-1:0] enter_entry,
-    input logic                sel_push,
-    input logic                sel_drop,
-    input logic [TAG_BITS-1:0] sel_entry
+    // window entry, moves and dispatch
+    input logic                   enter_valid,
+    input logic                   enter_routed,
+    input logic [   TAG_BITS-1:0] enter_entry,
+    input logic [NUM_ENTRIES-1:0] move_hit,
+    input logic                   sel_push,
+    input logic                   sel_drop,
+    input logic [   TAG_BITS-1:0] sel_entry
 );
 
   logic [PORT_BITS-1:0] port[NUM_ENTRIES];
@@ -116,6 +118,13 @@ module mr_ibuf_window_chk
   a_rank_exact :
   assert property (@(posedge clk) disable iff (!rst_n) rank_ok == '1)
   else $error("%m: rank wrong for entries %b", ~rank_ok);
+
+  // The count and pair compares of an entering route and of a move are
+  // shared, because both read the one port of the descriptor RAM.
+  a_one_desc_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(enter_valid && enter_routed && (move_hit != '0)))
+  else $error("%m: routed packet entered in the cycle of a move");
 
   a_moving_no_request :
   assert property (@(posedge clk) disable iff (!rst_n) (req_win & entry_moving) == '0)
@@ -206,7 +215,9 @@ bind mr_ibuf_window mr_ibuf_window_chk u_window_chk (
     .gnt_valid      (gnt_valid),
     .gnt            (gnt),
     .enter_valid    (enter_valid),
+    .enter_routed   (enter_routed),
     .enter_entry    (enter_entry),
+    .move_hit       (move_hit),
     .sel_push       (sel_push),
     .sel_drop       (sel_drop),
     .sel_entry      (sel_entry)
