@@ -109,12 +109,13 @@ module mr_ibuf_window
     return result;
   endfunction
 
-  // one-hot of a tag, through the VC and place halves
-  function automatic logic [NUM_ENTRIES-1:0] onehot(input logic [TAG_BITS-1:0] tag);
+  // one-hot of a tag when enabled, through the VC and place halves
+  function automatic logic [NUM_ENTRIES-1:0] onehot(input logic enable,
+                                                    input logic [TAG_BITS-1:0] tag);
     logic [NUM_VCS-1:0] vc_bits;
     logic [WINDOW_K-1:0] place_bits;
     logic [NUM_ENTRIES-1:0] result;
-    vc_bits    = NUM_VCS'(1) << tag[TAG_BITS-1-:VC_BITS];
+    vc_bits    = enable ? NUM_VCS'(1) << tag[TAG_BITS-1-:VC_BITS] : '0;
     place_bits = WINDOW_K'(1) << tag[WIN_BITS-1:0];
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       result[e] = vc_bits[e/WINDOW_K] && place_bits[e%WINDOW_K];
@@ -222,7 +223,7 @@ module mr_ibuf_window
   assign entry_valid = valid_q;
 
   always_comb begin
-    enter_hit = enter_valid ? onehot(enter_entry) : '0;
+    enter_hit = onehot(enter_valid, enter_entry);
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       route_hit[e]   = result_valid && valid_q[e] && !routed_q[e] && (slot_q[e] == result_slot);
       target[e]      = {route_q[e].out_port, route_q[e].out_vc};
@@ -245,8 +246,8 @@ module mr_ibuf_window
 
   always_comb begin
     for (int c = 0; c < TILE_DIM; c++) begin
-      named[c] = gnt_valid[c] ? (onehot(gnt[c].tag0) | (gnt[c].two ? onehot(gnt[c].tag1) : '0)) :
-          '0;
+      named[c] = onehot(gnt_valid[c], gnt[c].tag0) |
+          onehot(gnt_valid[c] && gnt[c].two, gnt[c].tag1);
     end
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       logic [TILE_BITS-1:0] col;
@@ -594,11 +595,11 @@ module mr_ibuf_window
   entry_vec_t fast_hit;
 
   always_comb begin
-    fast_hit    = fast_valid ? onehot(fast_entry) : '0;
-    leave       = (sel_push ? onehot(sel_entry) : '0) | fast_hit;
+    fast_hit    = onehot(fast_valid, fast_entry);
+    leave       = onehot(sel_push, sel_entry) | fast_hit;
     grant_take  = grant_hit & ~fast_hit;
     granted_new = grant_take & ~grant_drop;
-    on_bus      = bus_request ? onehot(req.tag) : '0;
+    on_bus      = onehot(bus_request, req.tag);
   end
 
   always_ff @(posedge clk) begin
