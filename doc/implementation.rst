@@ -165,9 +165,9 @@ run took 31 minutes beside a full ``.ci/run``, against a target of
 30 minutes.
 
 The window alone was counted as listed in the following table, against its
-budget of 50,000 cells and 6,000 flops. The first two rows are the first
-version of the rebuilt window, and the move without a request is in none of
-them. The generic count is
+budget of 50,000 cells and 6,000 flops. The first three rows are the first
+version of the rebuilt window, without the move without a request. The
+generic count is
 read with ``yosys -p 'read_slang ...; hierarchy -top mr_ibuf_window; synth
 -noabc -flatten; stat'``, and the flow count with the flow's synth target
 for UNIT=mr_ibuf_window and the settings of ``syn/config.mk``.
@@ -180,12 +180,77 @@ Flow synthesis with the ASAP7     101,960  5,400  11,560      52 min
 cells
 Generic, before ABC, with the     95,507   5,528
 registered dispatch candidates
+Generic, before ABC, with the     96,019   5,528
+move without a request
+Generic, before ABC, reworked     82,297   5,752
 ================================  =======  =====  ==========  ======
 
-Of the generic count, the target counts and ranks take about 23,000 cells,
-the dispatch choice about 16,000 and the request and cancel choice about
-4,400. The entry registers with their updates, compares and output
-multiplexers take the rest.
+The reworked window keeps the behaviour of the window before it at every
+port. unit-ibuf with seed 1 printed the same figures, coverage counts and
+cycles as before the rework. It misses its budget of 50,000 cells by 32,297.
+
+The rework made the changes listed below.
+
+- The target pairs of each VC are compared when a route is stored, not in
+  every cycle, and kept in same_q (the Microarchitecture document, section
+  3.1.3). This adds 224 flops.
+- A routed packet that enters and a move share one target compare and one
+  count, because both take their route from the one read port of the
+  descriptor RAM. mr_ibuf_window_chk asserts that they never meet.
+- The wait and age counters and the compares of the wait and the row buffer
+  room are built bit by bit, with two gates a bit for an increment and one
+  multiplexer a bit for a compare.
+- The request winner is encoded before the multiplexer of its fields, and
+  each VC takes the age of its first candidate by place.
+- The dispatch round-robin starts from a thermometer of the last entry sent
+  instead of 64 compares, and its priority encoders are trees.
+- The tag decoders of the grant intake are gated by their enable before
+  the 64 output gates.
+
+The parts of the window were counted with the hierarchy kept
+(``read_slang --keep-hierarchy`` and ``synth -noabc`` without
+``-flatten``). That count is about 1,300 to 2,100 cells above the flat
+count, because no logic is shared across module boundaries. The parts are
+listed in the following table.
+
+=======================================  =======  ======
+Part                                     Before   After
+=======================================  =======  ======
+Target counts (mr_ibuf_window_count)     23,004   21,136
+Dispatch choice (mr_ibuf_window_send)    17,423   14,211
+Request choice (mr_ibuf_window_pick      4,346    3,778
+with mr_age_arb)
+Row buffer room (mr_ibuf_room)           1,237    1,237
+Rest of mr_ibuf_window                   52,126   43,285
+Sum                                      98,136   83,643
+=======================================  =======  ======
+
+The rest of mr_ibuf_window was split by the registers that its cells feed,
+each cell counted with the first group in the order of the following table
+that it feeds. The split is approximate where logic is shared.
+
+=======================================  =======  ======
+Registers fed                            Before   After
+=======================================  =======  ======
+wait_q and expire_q                      11,315   8,427
+order rule and candidate flags, with     7,200    5,306
+same_q
+room_fit_q                               6,977    5,825
+route_q                                  6,916    6,916
+Grant intake and entry flags             6,677    5,677
+Output multiplexers to the read engine   4,564    4,564
+age_q                                    4,452    3,564
+Request register                         2,234    1,211
+=======================================  =======  ======
+
+The rest is the remaining entry registers and the move read. Of the target
+counts, the per-entry update from the request bus and gnt takes about
+10,600 cells, the lookups of the answered tags about 4,700, the two new
+target compares with their counts about 4,400 and the bus compare about
+1,200. The remaining figures follow the number of entries and the bits
+they hold. The target counts per entry, the room compare per entry and the
+pair rules of the dispatch choice are what a budget of 50,000 cells would
+have to replace.
 
 The worst path of each of the other nine units starts at an input port. That
 of mr_col runs to an output port with no flop between them. With an input

@@ -141,9 +141,9 @@ module mr_ibuf_window
     return result;
   endfunction
 
-  // Per-entry counters are built bit by bit, two gates a bit for the
-  // increment and a multiplexer a bit for the compare, because the generic
-  // adders cost several times that in every one of the 64 entries.
+  // The per-entry counters and compares are built bit by bit, with two
+  // gates a bit for an increment and three for a compare, because the
+  // generic adders cost several times that in every one of the 64 entries.
   function automatic logic [TIMEOUT_BITS-1:0] wait_plus_one(input logic [TIMEOUT_BITS-1:0] count);
     logic [TIMEOUT_BITS-1:0] result;
     logic                    carry;
@@ -217,6 +217,9 @@ module mr_ibuf_window
   entry_vec_t                                     leave;
   logic       [ NUM_ENTRIES-1:0][TARGET_BITS-1:0] target;
   logic       [ NUM_ENTRIES-1:0][   AGE_BITS-1:0] age_vec;
+  logic       [ TARGET_BITS-1:0]                  desc_target;
+  entry_vec_t                                     desc_same;
+  entry_vec_t                                     result_same;
   entry_vec_t                                     entry_class;
   logic       [ NUM_ENTRIES-1:0][   BUF_BITS-1:0] entry_buf;
 
@@ -265,15 +268,12 @@ module mr_ibuf_window
   // --------------------------------------------------------------------------
   // Target counts
   // --------------------------------------------------------------------------
-  entry_vec_t                   moving_q;
-  entry_vec_t                   move_hit;
-  entry_vec_t                   slot_ok;
-  entry_vec_t                   held;
-  entry_vec_t                   promote;
-  entry_vec_t                   desc_same;
-  entry_vec_t                   result_same;
-  logic       [TARGET_BITS-1:0] desc_target;
-  logic                         bus_request;
+  entry_vec_t moving_q;
+  entry_vec_t move_hit;
+  entry_vec_t slot_ok;
+  entry_vec_t held;
+  entry_vec_t promote;
+  logic       bus_request;
 
   assign bus_request = req_valid && !req.cancel;
   assign desc_target = (move_hit != '0) ? {alt_route.alt_port, alt_route.alt_vc} :
@@ -288,10 +288,10 @@ module mr_ibuf_window
       .entry_granted  (granted_q),
       .entry_target   (target),
       .enter_hit      (enter_routed ? enter_hit : '0),
-      .move_hit       (move_hit),
       .desc_target    (desc_target),
       .route_hit      (route_hit),
       .result_target  ({result_route.out_port, result_route.out_vc}),
+      .move_hit       (move_hit),
       .bus_valid      (bus_request),
       .bus_target     ({req.out_port, req.out_vc}),
       .gnt_valid      (gnt_valid),
