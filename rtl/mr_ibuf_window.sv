@@ -406,44 +406,44 @@ module mr_ibuf_window
   end
 
   // Cancels go ahead of requests and share one choice with them.
-  entry_vec_t pick_cand;
-  entry_vec_t pick_win;
+  entry_vec_t                             pick_cand;
+  entry_vec_t                             pick_win;
+  logic       [NUM_VCS-1:0]               pick_vc;
+  logic       [NUM_VCS-1:0][WIN_BITS-1:0] pick_place;
 
   assign cancel_any = cancel_cand != '0;
   assign pick_cand  = cancel_any ? cancel_cand : req_cand;
 
   mr_ibuf_window_pick u_pick (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .cand  (pick_cand),
-      .older (older_q),
-      .age   (age_vec),
-      .update(1'b1),
-      .win   (pick_win),
-      .any   (req_any)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cand    (pick_cand),
+      .older   (older_q),
+      .age     (age_vec),
+      .update  (1'b1),
+      .win     (pick_win),
+      .any     (req_any),
+      .vc_win  (pick_vc),
+      .vc_place(pick_place)
   );
 
-  // The winner is one-hot, so its tag is the OR of the indices of its bit.
-  logic [TAG_BITS-1:0] pick_tag;
-
+  // Each VC's first candidate is read out by its place while the VCs are
+  // arbitrated, and the winning VC then selects one of the eight.
   always_comb begin
     req_win    = cancel_any ? '0 : pick_win;
     cancel_win = cancel_any ? pick_win : '0;
-    pick_tag   = '0;
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      if (pick_win[e]) begin
-        pick_tag = pick_tag | TAG_BITS'(e);
+    req_d      = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      logic [TAG_BITS-1:0] e;
+      e = {VC_BITS'(v), pick_place[v]};
+      if (pick_vc[v]) begin
+        req_d.out_port = req_d.out_port | route_q[e].out_port;
+        req_d.out_vc   = req_d.out_vc | route_q[e].out_vc;
+        req_d.length   = req_d.length | length_q[e];
+        req_d.tag      = req_d.tag | e;
+        req_d.has_alt  = req_d.has_alt | route_q[e].has_alt;
+        req_d.order    = req_d.order | {route_q[e].ordered, route_q[e].bank};
       end
-    end
-
-    req_d = '0;
-    if (req_any) begin
-      req_d.out_port = route_q[pick_tag].out_port;
-      req_d.out_vc   = route_q[pick_tag].out_vc;
-      req_d.length   = length_q[pick_tag];
-      req_d.tag      = pick_tag;
-      req_d.has_alt  = route_q[pick_tag].has_alt;
-      req_d.order    = {route_q[pick_tag].ordered, route_q[pick_tag].bank};
     end
     req_d.cancel = cancel_any;
   end

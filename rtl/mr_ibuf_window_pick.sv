@@ -17,7 +17,11 @@ module mr_ibuf_window_pick
     input logic                                  update,
 
     output logic [NUM_ENTRIES-1:0] win,
-    output logic                   any
+    output logic                   any,
+
+    // winning VC and the place of each VC's first candidate
+    output logic [NUM_VCS-1:0]               vc_win,
+    output logic [NUM_VCS-1:0][WIN_BITS-1:0] vc_place
 );
 
   // place a entered before place b
@@ -57,8 +61,9 @@ module mr_ibuf_window_pick
           place = place | WIN_BITS'(p);
         end
       end
-      vc_age[v] = ages[place];
-      vc_req[v] = cand[v*WINDOW_K+:WINDOW_K] != '0;
+      vc_age[v]   = ages[place];
+      vc_place[v] = place;
+      vc_req[v]   = cand[v*WINDOW_K+:WINDOW_K] != '0;
     end
   end
 
@@ -84,6 +89,7 @@ module mr_ibuf_window_pick
     end
   end
 
-  assign any = vc_req != '0;
+  assign any    = vc_req != '0;
+  assign vc_win = vc_gnt;
 
 endmodule
