@@ -87,10 +87,11 @@ Every unit except mr_ibuf and mr_tile_slots was synthesized alone with
 has not changed since, because the later changes to ``rtl/`` touch only the
 mr_ibuf files, ``rtl/mr_rtl.f`` and the checkers, so their figures hold for
 the RTL of this release. mr_ibuf was synthesized with
-``scripts/synth.sh mr_ibuf`` on the RTL of this release, with the rebuilt
-request window. mr_tile_slots did not finish (section 1.5). Every run used
-``MAKEFLAGS=NUM_CORES=2`` on the shared 8-core machine at a load average of
-15 to 47, so the wall times are long against the CPU times.
+``scripts/synth.sh mr_ibuf`` with the rebuilt request window, and again on
+the RTL of this release, with the reworked window. mr_tile_slots did not
+finish (section 1.5). Every run used ``MAKEFLAGS=NUM_CORES=2`` on the shared
+8-core machine at a load average of 15 to 47, so the wall times are long
+against the CPU times.
 
 These runs were made before the inputs were timed from clk_send, with every
 input delay counted from the ideal clk. Their netlists were then timed again
@@ -115,6 +116,8 @@ mr_adapt        5,900    623.1       206     0       652.4     45.9     cand.val
 mr_vcsel        782      89.3        49      0       1,073.2   45.9     sel.port[0] to rtres.route[12]                 34 s         0.28
 mr_ibuf         120,344  22,843.5    8,368   32      -414.2    42.6     u_window.route_q to u_store.u_side.rd_data[2]  56 min       0.87
 mr_ibuf, final  120,540  22,983.4    8,496   32      67.7      68.1     row.gnt[44] to u_dispatch.queue_q[111]         31 min       0.90
+mr_ibuf,        121,271  22,876.4    8,720   32      11.6      68.1     rtres.route[42] to u_window.age_q[310]         24 min 2 s   0.79
+reworked
 mr_tile_switch  364,757  49,998.6    61,968  0       1,091.2   91.9     col_id[0] to g_in[7].g_cls[1].u_buf.mem[2820]  25 min 52 s  1.32
 mr_col          326,224  43,800.0    55,475  0       96.3      84.0     credit.cnt_res[41] to credit.charge_pool       14 min 24 s  1.10
 mr_tx           3,974    536.2       470     0       227.0     66.9     credit.charge_flits[0] to pend_vc_q[0]         1 min 0 s    0.29
@@ -134,6 +137,8 @@ mr_adapt        582.4               73.8
 mr_vcsel        1,003.2             91.9
 mr_ibuf         -414.2              68.1
 mr_ibuf, final  67.7                68.1
+mr_ibuf,        11.6                68.1
+reworked
 mr_tile_switch  1,021.2             91.9
 mr_col          26.3                91.9
 mr_tx           157.0               91.9
@@ -164,6 +169,20 @@ worst path runs from the grant of the row bus to the dispatch queue. The
 run took 31 minutes beside a full ``.ci/run``, against a target of
 30 minutes.
 
+The reworked row holds the window of the table below, synthesized the same
+way with the SDC of section 1.2 at a load average of 16 to 26. It meets
+425 MHz with 11.6 ps and took 24 minutes. Its worst path runs from the
+route result input through the result compare and count of the window to
+the age of an entry whose count falls to zero. That path is false, because
+such an entry is pending and never takes a new route, and it can be cut by
+taking the age restart from the count before the new route. The mapped
+cells and flops are about those of the final row, because ABC had already
+reduced the adders and compares that the rework builds bit by bit, and the
+224 flops of same_q are new. A first run of the rework, which encoded the
+request winner ahead of the multiplexer of its fields, gave 121,327 cells
+and 1.3 ps on the path from cfg.active_bank to the request register, in
+21 minutes.
+
 The window alone was counted as listed in the following table, against its
 budget of 50,000 cells and 6,000 flops. The first three rows are the first
 version of the rebuilt window, without the move without a request. The
@@ -182,12 +201,14 @@ Generic, before ABC, with the     95,507   5,528
 registered dispatch candidates
 Generic, before ABC, with the     96,019   5,528
 move without a request
-Generic, before ABC, reworked     82,297   5,752
+Generic, before ABC, reworked     82,292   5,752
 ================================  =======  =====  ==========  ======
 
 The reworked window keeps the behaviour of the window before it at every
-port. unit-ibuf with seed 1 printed the same figures, coverage counts and
-cycles as before the rework. It misses its budget of 50,000 cells by 32,297.
+port. unit-ibuf with seeds 1 to 3 printed the same figures, coverage counts
+and cycles as before the rework, and the 47 top2 tests passed. Coverage and
+the mutant check were not run again. The window misses its budget of 50,000
+cells by 32,292 and keeps within its 6,000 flops.
 
 The rework made the changes listed below.
 
@@ -198,10 +219,11 @@ The rework made the changes listed below.
   count, because both take their route from the one read port of the
   descriptor RAM. mr_ibuf_window_chk asserts that they never meet.
 - The wait and age counters and the compares of the wait and the row buffer
-  room are built bit by bit, with two gates a bit for an increment and one
-  multiplexer a bit for a compare.
-- The request winner is encoded before the multiplexer of its fields, and
-  each VC takes the age of its first candidate by place.
+  room are built bit by bit, with two gates a bit for an increment and
+  three for a compare.
+- Each VC reads out the age and the request fields of its first candidate
+  by place, so the fields are selected beside the VC arbiter and the winning
+  VC only picks one of eight.
 - The dispatch round-robin starts from a thermometer of the last entry sent
   instead of 64 compares, and its priority encoders are trees.
 - The tag decoders of the grant intake are gated by their enable before
@@ -221,13 +243,13 @@ Dispatch choice (mr_ibuf_window_send)    17,423   14,211
 Request choice (mr_ibuf_window_pick      4,346    3,778
 with mr_age_arb)
 Row buffer room (mr_ibuf_room)           1,237    1,237
-Rest of mr_ibuf_window                   52,126   43,285
-Sum                                      98,136   83,643
+Rest of mr_ibuf_window                   52,126   43,280
+Sum                                      98,136   83,638
 =======================================  =======  ======
 
 The rest of mr_ibuf_window was split by the registers that its cells feed,
-each cell counted with the first group in the order of the following table
-that it feeds. The split is approximate where logic is shared.
+as listed in the following table. A cell that feeds more than one group is
+counted with one of them, so the split is approximate.
 
 =======================================  =======  ======
 Registers fed                            Before   After
@@ -240,17 +262,17 @@ route_q                                  6,916    6,916
 Grant intake and entry flags             6,677    5,677
 Output multiplexers to the read engine   4,564    4,564
 age_q                                    4,452    3,564
-Request register                         2,234    1,211
+Request register                         2,234    1,206
 =======================================  =======  ======
 
 The rest is the remaining entry registers and the move read. Of the target
 counts, the per-entry update from the request bus and gnt takes about
 10,600 cells, the lookups of the answered tags about 4,700, the two new
 target compares with their counts about 4,400 and the bus compare about
-1,200. The remaining figures follow the number of entries and the bits
-they hold. The target counts per entry, the room compare per entry and the
-pair rules of the dispatch choice are what a budget of 50,000 cells would
-have to replace.
+1,200. To reach 50,000 cells, the per-entry target counts, room compares
+and wait counters and the pair rules of the dispatch choice would have to
+give way to structures that are not kept per entry, which changes the rules
+of the Microarchitecture document, sections 3.1 and 3.4.
 
 The worst path of each of the other nine units starts at an input port. That
 of mr_col runs to an output port with no flop between them. With an input
