@@ -782,6 +782,15 @@ row.
    scripts/mutants_draw.sh 2 mr_cong:2 mr_col_load:3 mr_ibuf_free:3 mr_tx_metric:2 \
      'mr_tile_slot:2:deny|cancel' 'mr_ibuf_window:2:deny|cancel|expire|reroute_timeout'
 
+M45 to M56 were drawn with seed 21 by the command below, on the lines of
+the tile switch claims, the alternate choice of mr_adapt and every file of
+the reworked request window.
+
+::
+
+   scripts/mutants_draw.sh 21 'mr_tile_switch:3:claim' \
+     'mr_adapt:3:alt_|calmer|min_metric' mr_ibuf_window:6
+
 M04, which was also waived, left the table when the four-request window
 removed its line.
 M43 left the table when the request window was rebuilt per input VC and its
