@@ -703,9 +703,10 @@ build-td2 and the 46 top2 tests          47 passed, 0 failed                 16 
 build-td4                                Built                               1,473 s
 top4-random, seed 1                      Pass, 11,203 cycles                 103 s
 top4-hotspot-late, seed 1                Pass, the figures of section 3      129 s
-tile-switch                              Undecided (the Microarchitecture
-                                         document, section 10)
-tile-switch-cover                        Pass
+tile-switch                              Undecided at the limit (the         1,800 s
+                                         Microarchitecture document,
+                                         section 10)
+tile-switch-cover                        Pass                                12 s
 Verilator and slang lint of mr_tile and  Clean at TILE_DIM 2, 4 and 8
 mr_tile_switch, Yosys elaboration of
 mr_tile_switch
