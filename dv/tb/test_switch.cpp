@@ -11,10 +11,11 @@ namespace tb {
 // ----------------------------------------------------------------------------
 // Bounds of the tile switch and the paths around it
 // ----------------------------------------------------------------------------
-constexpr uint64_t kSwitchWait  = 2 * kMaxPktFlits;  // SWITCH_WAIT
-constexpr uint64_t kColReturn   = 4;                 // COL_RET
-constexpr uint64_t kStartToLink = 5;                 // tile start to the output register
-constexpr uint64_t kReadyPeriod = 3;                 // out_ready high one cycle in three
+// A start is on the column channel one cycle later, then takes two cycles
+// through mr_col and one in the mr_tx output register.
+constexpr uint64_t kColReturn   = 4;  // COL_RET
+constexpr uint64_t kStartToLink = 4;
+constexpr uint64_t kReadyPeriod = 3;  // out_ready high one cycle in three
 constexpr uint64_t kWarmup      = 600;
 constexpr uint64_t kStreamAfter = 2000;
 constexpr int kLongLength       = 8;
@@ -147,6 +148,13 @@ static void long_head_phase(Harness& h, const LongHeadPhase& ph, uint32_t cap) {
   uint64_t wait = long_out_at - long_in_at;
   uint64_t wait_ready = ready_at_out - ready_at_in;
   uint64_t after_last = last_before ? long_out_at - std::min(last_before, long_out_at) : 0;
+
+  // COL_RET for the return of the last flit ahead, SWITCH_WAIT of
+  // (TILE_DIM + 1) x MAX_PKT_FLITS from room to start, the path to the link
+  // and two cycles of out_ready low: 4 + 27 + 4 + 2 = 37 at TILE_DIM 2
+  uint64_t switch_wait = uint64_t(h.tile + 1) * kMaxPktFlits;
+  uint64_t after_bound = kColReturn + switch_wait + kStartToLink + kReadyPeriod - 1;
+
   std::string ins;
   for (int i : stream) ins += " " + std::to_string(i);
   info("long head: row %d, out %d, class %d, long packet from in %d, stream from in%s", ph.row,
@@ -154,14 +162,14 @@ static void long_head_phase(Harness& h, const LongHeadPhase& ph, uint32_t cap) {
   fprintf(stdout,
           "long-head: out %d class %d: head in at %llu, left its input by %llu, out at %llu, "
           "wait %llu cycles (%llu with out_ready high), %d stream packets passed it, "
-          "%llu cycles after the last packet before it\n",
+          "%llu cycles after the last packet before it (bound %llu)\n",
           ph.out, ph.cls, (unsigned long long)long_in_at, (unsigned long long)long_sent_at,
           (unsigned long long)long_out_at, (unsigned long long)wait,
-          (unsigned long long)wait_ready, passed, (unsigned long long)after_last);
+          (unsigned long long)wait_ready, passed, (unsigned long long)after_last,
+          (unsigned long long)after_bound);
 
   // checks
   int pass_bound = int(cap) + 8;
-  uint64_t after_bound = kColReturn + kSwitchWait + kStartToLink + kReadyPeriod - 1;
   if (!left_in_stream)
     error("long head: out %d class %d still waiting after %llu cycles of the stream", ph.out,
           ph.cls, (unsigned long long)kStreamAfter);
