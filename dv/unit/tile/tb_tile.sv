@@ -25,6 +25,7 @@ module tb_tile;
   localparam int LONG_LIMIT = 400;
   localparam int LONG_AGE = 300;
   localparam int OTHER_AGE = 150;
+  localparam int CLOSE_HOLD = 2 * MAX_PKT_FLITS;
   localparam int MODE_CLOSE = 1;
   localparam int MODE_STEADY = 2;
   localparam int MODE_SLOW = 3;
@@ -133,6 +134,18 @@ module tb_tile;
     int           since;
   } buf_entry_t;
 
+  // Claims and pick of one output as the switch may hold them, with the
+  // contest that the pick won
+  typedef struct {
+    int claim[NUM_CLASSES];
+    int pick;
+    int rivals;
+    bit older;
+    bit sat_tie;
+    bit sat_claim;
+    bit roomless;
+  } switch_state_t;
+
   int           cyc;
   int           errors;
 
@@ -185,21 +198,20 @@ module tb_tile;
   int           chan_need         [ TILE_DIM];
   int           chan_sent         [ TILE_DIM];
 
-  // Eligible heads per local output, [0] for cycle c - 1, [1] for c - 2
-  int           elig_pkt          [        2] [   TILE_DIM] [NUM_BUFS];
-  int           elig_age          [        2] [   TILE_DIM] [NUM_BUFS];
+  // Heads at the front per local output, [0] for cycle c - 1, [1] for c - 2,
+  // their ages, and those of them with room
+  int           front_pkt         [        2] [   TILE_DIM] [NUM_BUFS];
+  int           front_age         [        2] [   TILE_DIM] [NUM_BUFS];
+  int           room_pkt          [        2] [   TILE_DIM] [NUM_BUFS];
   bit           was_free          [ TILE_DIM];
-  bit           had_head          [ TILE_DIM];
+  bit           last_gap          [ TILE_DIM];
+
+  // Heads eligible in every switch state that agrees with the starts seen
+  // so far, and the waits of saturated heads
+  int           sure_pkt          [        2] [   TILE_DIM] [NUM_BUFS];
   int           sw_wait           [ TILE_DIM] [   NUM_BUFS];
   int           sw_wait_pkt       [ TILE_DIM] [   NUM_BUFS];
-
-  // Heads at the front per local output, [0] for cycle c - 1, [1] for c - 2,
-  // and those of them that have waited there without room and so may hold
-  // the claim of their class
-  int           front_pkt         [        2] [   TILE_DIM] [NUM_BUFS];
-  int           claim_pkt         [        2] [   TILE_DIM] [NUM_BUFS];
-  int           roomless_pkt      [ NUM_BUFS];
-  bit           last_gap          [ TILE_DIM];
+  int           states_most;
 
   // Long-head rounds
   int           long_mode;
@@ -276,7 +288,11 @@ module tb_tile;
   int           cov_gap;
   int           cov_room_block;
   int           cov_flits;
-  int           cov_claim_risk;
+  int           cov_claim_held;
+  int           cov_claim_started;
+  int           cov_claim_sat;
+  int           cov_claim_first;
+  int           cov_claim_idle;
   int           cov_long_other;
 
   // --------------------------------------------------------------------------
@@ -963,13 +979,14 @@ module tb_tile;
   // --------------------------------------------------------------------------
   // The input long_input sends one 9-flit packet of class long_cls to local
   // output long_out. Every other input streams 1-flit packets of that class
-  // to the same output, and in the close mode long_input also streams 2-flit
-  // packets of the other class there.
+  // to the same output. In the close mode every input also streams 2-flit
+  // packets of the other class there, long_input only those.
   //
-  // The long packet is sent only when no head at the output has waited
-  // without room and its class has room for a few more 1-flit heads, and
-  // the 1-flit packets pause until then. No other head can then hold a
-  // claim when the long head reaches the front, so it is picked there.
+  // The long packet is sent only when no state of the switch model holds a
+  // claim on the output and its class has room for a few more 1-flit heads,
+  // and the 1-flit packets pause until then. In the close mode the room
+  // must also be below the long packet's size, and the 1-flit packets go on
+  // until it is.
   task automatic start_long_packet(int i);
     int cls;
     int len;
@@ -980,10 +997,14 @@ module tb_tile;
     is_long = 1'b0;
     due     = !long_sent && cyc >= long_send_at;
     if (i != long_input) begin
-      if (due) return;
+      if (due && !(long_mode == MODE_CLOSE && long_fits[0])) return;
       cls = long_cls;
       len = 0;
       age = $urandom_range(60, 0);
+      if (long_mode == MODE_CLOSE && chance(50)) begin
+        cls = 1 - long_cls;
+        len = 1;
+      end
     end else if (due && long_clear()) begin
       cls     = long_cls;
       len     = MAX_PKT_FLITS - 1;
@@ -1009,18 +1030,19 @@ module tb_tile;
   endtask
 
   function automatic bit long_clear();
-    for (int b = 0; b < NUM_BUFS; b++) begin
-      if (claim_pkt[0][long_out][b] >= 0) return 1'b0;
-    end
+    if (claim_held(long_out, -1)) return 1'b0;
+    if (long_mode == MODE_CLOSE && room_col[long_out][long_cls] >= MAX_PKT_FLITS) return 1'b0;
     return room_col[long_out][long_cls] >= TILE_DIM + 2;
   endfunction
 
   // Every flit is returned COL_RET cycles after its start, except in the
   // close mode for the class of the long packet until it starts. There the
-  // room is held at the long packet's length, and it reaches length + 1
-  // only while the output sends the last flit of another packet and a short
-  // head of the class waits with room. Without the claim that short head is
-  // the pick that starts in the next cycle, and it takes the room again.
+  // room is held at the long packet's length, for at least CLOSE_HOLD
+  // cycles after the long head reaches the front so that the other class
+  // runs beside the claim. It then reaches length + 1 only while the output
+  // sends the last flit of another packet and a short head of the class
+  // waits with room. Without the claim that short head is the pick that
+  // starts in the next cycle, and it takes the room again.
   function automatic bit long_return(int lo, int c);
     int room;
     bit waiting;
@@ -1030,9 +1052,10 @@ module tb_tile;
     waiting = long_front >= 0;
     if (room < MAX_PKT_FLITS - 1) return 1'b1;
     if (room > MAX_PKT_FLITS - 1) return 1'b0;
-    if (!waiting || !chan_open[lo] || chan_sent[lo] != chan_need[lo] - 1) return 1'b0;
+    if (!waiting || cyc - long_front < CLOSE_HOLD) return 1'b0;
+    if (!chan_open[lo] || chan_sent[lo] != chan_need[lo] - 1) return 1'b0;
     for (int b = c; b < NUM_BUFS; b += NUM_CLASSES) begin
-      if (b != long_input * NUM_CLASSES + c && elig_pkt[0][lo][b] >= 0) begin
+      if (b != long_input * NUM_CLASSES + c && room_pkt[0][lo][b] >= 0) begin
         long_room_steps++;
         return 1'b1;
       end
@@ -1061,7 +1084,7 @@ module tb_tile;
     if (last_gap[long_out] && long_room_at >= 0) long_bubbles++;
     if (cyc - 2 > long_claim && !long_fits[0] && !long_fits[1] && was_free[long_out]) begin
       for (int b = 1 - long_cls; b < NUM_BUFS; b += NUM_CLASSES) begin
-        if (elig_pkt[1][long_out][b] >= 0 && elig_pkt[0][long_out][b] == elig_pkt[1][long_out][b])
+        if (room_pkt[1][long_out][b] >= 0 && room_pkt[0][long_out][b] == room_pkt[1][long_out][b])
         begin
           cov_long_other++;
           if (!started || start_buf % NUM_CLASSES == long_cls) long_other_held++;
@@ -1084,9 +1107,7 @@ module tb_tile;
       long_front = buf_q[b][0].since;
       long_pick  = cyc;
       long_claim = long_fits[0] ? cyc + 1 : cyc;
-      for (int other = 0; other < NUM_BUFS; other++) begin
-        if (other != b && claim_pkt[0][long_out][other] >= 0) long_pick = -1;
-      end
+      if (claim_held(long_out, long_pkt)) long_pick = -1;
     end else if (long_pick >= 0 && long_room_at < 0 && long_fits[0]) begin
       long_room_at = cyc;
     end
@@ -1216,118 +1237,12 @@ module tb_tile;
     end
 
     // Service rules for the starts in cycle c - 1
-    // A head that holds the claim of its class keeps the other heads of that
-    // class from being eligible, and once it has room it is the only one
-    // picked. The model cannot see the claim, so a rule that a claim could
-    // change is left out while a head that may hold one is at the front.
     for (int lo = 0; lo < TILE_DIM; lo++) begin
-      int n1;
-      int n2;
-      int lone;
-      bit risk;
-      n1   = 0;
-      n2   = 0;
-      lone = -1;
-      risk = claim_risk(lo, 0, -1) || claim_risk(lo, 1, -1);
-      if (risk) cov_claim_risk++;
-      for (int b = 0; b < NUM_BUFS; b++) begin
-        if (elig_pkt[0][lo][b] >= 0) begin
-          n1++;
-          lone = b;
-        end
-        if (elig_pkt[1][lo][b] >= 0) n2++;
-      end
-      if (started[lo]) begin
-        int b;
-        b = start_buf[lo];
-        if (elig_pkt[0][lo][b] != start_pkt[lo]) begin
-          fail($sformatf(
-               "output %0d: packet %0d started while not eligible (room or head)", lo, start_pkt[lo]
-               ));
-        end else if (elig_pkt[1][lo][b] == start_pkt[lo]) begin
-          for (int other = 0; other < NUM_BUFS; other++) begin
-            if (other == b || elig_pkt[1][lo][other] < 0 ||
-                elig_pkt[0][lo][other] != elig_pkt[1][lo][other])
-              continue;
-            if (may_claim(lo, start_pkt[lo]) || held(lo, other, 1)) continue;
-            cov_contest++;
-            if (elig_age[1][lo][other] > elig_age[1][lo][b]) begin
-              fail($sformatf(
-                   "output %0d: packet %0d age %0d started before packet %0d age %0d",
-                   lo,
-                   start_pkt[lo],
-                   elig_age[1][lo][b],
-                   elig_pkt[1][lo][other],
-                   elig_age[1][lo][other]
-                   ));
-            end else if (elig_age[1][lo][other] < elig_age[1][lo][b]) begin
-              cov_older++;
-            end else if (elig_age[1][lo][b] == AGE_TOP) begin
-              cov_sw_tie++;
-            end
-          end
-        end else if (front_pkt[1][lo][b] != start_pkt[lo]) begin
-          // A head that was at the front without room may have been picked
-          // then and take its start now, so only a new arrival is held to
-          // the lone start.
-          for (int other = 0; other < NUM_BUFS; other++) begin
-            if (other == b || elig_pkt[0][lo][other] < 0 || held(lo, other, 0)) continue;
-            if (elig_age[0][lo][other] > elig_age[0][lo][b]) begin
-              fail($sformatf(
-                   "output %0d: new packet %0d started before older packet %0d",
-                   lo,
-                   start_pkt[lo],
-                   elig_pkt[0][lo][other]
-                   ));
-            end
-          end
-          if (n1 == 1) cov_lone_arrival++;
-        end
-      end
-      if (was_free[lo] && n1 == 1 && !held(lo, lone, 0)) begin
-        cov_rule_lone++;
-        if (!started[lo]) begin
-          fail($sformatf("output %0d: lone eligible head not on the channel within one cycle", lo));
-        end
-      end
-      if (was_free[lo] && !had_head[lo] && n2 > 0 && !risk) begin
-        cov_rule_idle++;
-        if (!started[lo]) begin
-          fail($sformatf("output %0d: channel idle while a head was eligible for two cycles", lo));
-        end
-      end
-
-      // Saturated heads are served round-robin
-      for (int b = 0; b < NUM_BUFS; b++) begin
-        int p;
-        p = elig_pkt[1][lo][b];
-        if (p >= 0 && elig_pkt[0][lo][b] == p && elig_age[1][lo][b] == AGE_TOP) begin
-          if (sw_wait_pkt[lo][b] != p) begin
-            sw_wait_pkt[lo][b] = p;
-            sw_wait[lo][b]     = 0;
-          end
-          if (claim_risk(lo, 0, p) || claim_risk(lo, 1, p)) begin
-            sw_wait[lo][b] = 0;
-          end else if (started[lo] && start_buf[lo] != b) begin
-            sw_wait[lo][b]++;
-            if (sw_wait[lo][b] > cov_sw_wait_max) cov_sw_wait_max = sw_wait[lo][b];
-            if (sw_wait[lo][b] > NUM_BUFS - 1) begin
-              fail($sformatf(
-                   "output %0d: saturated packet %0d passed over %0d times", lo, p, sw_wait[lo][b]
-                   ));
-            end
-          end
-        end else begin
-          sw_wait_pkt[lo][b] = -1;
-          sw_wait[lo][b]     = 0;
-        end
-      end
-
+      switch_step(lo, started[lo] ? start_buf[lo] : -1);
+      check_turns(lo, started[lo], start_buf[lo]);
       if (long_mode != 0 && lo == long_out)
         check_long_start(started[lo], start_buf[lo], start_pkt[lo]);
-
       was_free[lo] = !chan_open[lo];
-      had_head[lo] = started[lo];
     end
 
     // Heads of S(c) and their eligibility
@@ -1358,57 +1273,354 @@ module tb_tile;
 
     for (int lo = 0; lo < TILE_DIM; lo++) begin
       for (int b = 0; b < NUM_BUFS; b++) begin
-        elig_pkt[1][lo][b]  = elig_pkt[0][lo][b];
-        elig_age[1][lo][b]  = elig_age[0][lo][b];
         front_pkt[1][lo][b] = front_pkt[0][lo][b];
-        claim_pkt[1][lo][b] = claim_pkt[0][lo][b];
-        elig_pkt[0][lo][b]  = -1;
-        elig_age[0][lo][b]  = 0;
+        front_age[1][lo][b] = front_age[0][lo][b];
+        room_pkt[1][lo][b]  = room_pkt[0][lo][b];
         front_pkt[0][lo][b] = -1;
-        claim_pkt[0][lo][b] = -1;
+        front_age[0][lo][b] = 0;
+        room_pkt[0][lo][b]  = -1;
         if (buf_q[b].size() > 0 && buf_q[b][0].flit.head && int'(buf_q[b][0].flit.lout) == lo) begin
           buf_entry_t entry;
           entry = buf_q[b][0];
           front_pkt[0][lo][b] = entry.pkt;
+          front_age[0][lo][b] = sat_age(int'(entry.flit.age) + cyc - entry.since);
           if (room_col[lo][b%NUM_CLASSES] >= int'(entry.flit.length) + 1) begin
-            elig_pkt[0][lo][b] = entry.pkt;
-            elig_age[0][lo][b] = sat_age(int'(entry.flit.age) + cyc - entry.since);
+            room_pkt[0][lo][b] = entry.pkt;
           end else begin
-            roomless_pkt[b] = entry.pkt;
             cov_room_block++;
           end
-          if (roomless_pkt[b] == entry.pkt) claim_pkt[0][lo][b] = entry.pkt;
         end
       end
     end
     if (long_mode != 0) check_long_room();
   endtask
 
-  // A head that may hold the claim of class cls on output lo in cycle c - 1
-  // or c - 2, other than the packet named
-  function automatic bit claim_risk(int lo, int cls, int except);
-    for (int h = 0; h < 2; h++) begin
-      for (int b = cls; b < NUM_BUFS; b += NUM_CLASSES) begin
-        if (claim_pkt[h][lo][b] >= 0 && claim_pkt[h][lo][b] != except) return 1'b1;
+  // --------------------------------------------------------------------------
+  // Tile switch model
+  // --------------------------------------------------------------------------
+  // The claims and the pick of an output cannot be seen at the ports, and
+  // the rules leave ties and a few timings open, so the model keeps every
+  // state that agrees with the starts seen so far. A state whose start
+  // differs from the channel is dropped, and a start that no state allows
+  // is an error. The rules are applied to the heads of the cycle of the
+  // start (the [0] entries while the service rules run).
+  switch_state_t sw_state[TILE_DIM][$];
+  switch_state_t next_states[$];
+
+  // Waiting at the front with room, of a class whose claim is free or its own
+  function automatic bit eligible(int lo, int b, switch_state_t state);
+    int holder;
+    if (room_pkt[0][lo][b] < 0) return 1'b0;
+    holder = state.claim[b%NUM_CLASSES];
+    return holder < 0 || holder == room_pkt[0][lo][b];
+  endfunction
+
+  function automatic int front_buf(int lo, int pkt);
+    if (pkt < 0) return -1;
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      if (front_pkt[0][lo][b] == pkt) return b;
+    end
+    return -1;
+  endfunction
+
+  // The pick of the cycle before starts if the output is free and the pick
+  // is still eligible, and otherwise a lone eligible head starts at once.
+  function automatic int expected_start(int lo, switch_state_t state, output bit from_pick);
+    int pick_buf;
+    int count;
+    int lone;
+    from_pick = 1'b0;
+    if (!was_free[lo]) return -1;
+    pick_buf = front_buf(lo, state.pick);
+    if (pick_buf >= 0 && eligible(lo, pick_buf, state)) begin
+      from_pick = 1'b1;
+      return pick_buf;
+    end
+    count = 0;
+    lone  = -1;
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      if (eligible(lo, b, state)) begin
+        count++;
+        lone = b;
       end
     end
-    return 1'b0;
+    return (count == 1) ? lone : -1;
   endfunction
 
-  // The eligible head of buffer b in cycle c - 1 (h = 0) or c - 2 (h = 1)
-  // may be kept back by the claim of another head of its class
-  function automatic bit held(int lo, int b, int h);
-    return claim_risk(lo, b % NUM_CLASSES, elig_pkt[h][lo][b]);
+  // States after a cycle with the start seen (start_buf, or -1 for none).
+  // A claimant that starts from the pick frees its class for the pick of the
+  // same cycle. After a lone start the class may or may not be free for that
+  // pick, and the head that starts may or may not be a requester of it.
+  task automatic add_successors(int lo, switch_state_t state, bit from_pick, int start_buf);
+    int start_pkt;
+    int freed_cls;
+    start_pkt = (start_buf >= 0) ? front_pkt[0][lo][start_buf] : -1;
+    freed_cls = -1;
+    if (start_buf >= 0 && state.claim[start_buf%NUM_CLASSES] == start_pkt) begin
+      freed_cls = start_buf % NUM_CLASSES;
+    end
+    for (int freed = 0; freed < 2; freed++) begin
+      if (freed == 1 && freed_cls < 0) continue;
+      if (freed == 0 && freed_cls >= 0 && from_pick) continue;
+      for (int with_start = 0; with_start < 2; with_start++) begin
+        if (with_start == 1 && start_buf < 0) continue;
+        add_picks(lo, state, start_buf, (freed == 1) ? freed_cls : -1, with_start == 1);
+      end
+    end
+  endtask
+
+  // Requesters are the waiting heads of a class whose claim is free, and a
+  // claimant with room at the saturated age. Every requester of the largest
+  // age may win, and a pick without room claims its class from the next
+  // cycle.
+  task automatic add_picks(int lo, switch_state_t state, int start_buf, int freed_cls,
+                           bit with_start);
+    bit            req    [NUM_BUFS];
+    int            age    [NUM_BUFS];
+    int            top;
+    int            count;
+    int            winners[       $];
+    switch_state_t base;
+
+    top   = -1;
+    count = 0;
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      int pkt;
+      int holder;
+      pkt    = front_pkt[0][lo][b];
+      holder = state.claim[b%NUM_CLASSES];
+      if (b % NUM_CLASSES == freed_cls) holder = -1;
+      req[b] = 1'b0;
+      age[b] = 0;
+      if (pkt < 0 || (b == start_buf && !with_start)) continue;
+      if (holder < 0) begin
+        req[b] = 1'b1;
+        age[b] = front_age[0][lo][b];
+      end else if (holder == pkt && room_pkt[0][lo][b] >= 0) begin
+        req[b] = 1'b1;
+        age[b] = AGE_TOP;
+      end
+      if (req[b]) begin
+        count++;
+        if (age[b] > top) top = age[b];
+      end
+    end
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      if (req[b] && age[b] == top) winners.push_back(b);
+    end
+    if (winners.size() == 0) winners.push_back(-1);
+
+    base = state;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (start_buf >= 0 && state.claim[c] == front_pkt[0][lo][start_buf]) base.claim[c] = -1;
+    end
+
+    foreach (winners[w]) begin
+      switch_state_t next;
+      int            p;
+      p              = winners[w];
+      next           = base;
+      next.pick      = (p >= 0) ? front_pkt[0][lo][p] : -1;
+      next.rivals    = count - 1;
+      next.older     = p >= 0 && count > 1 && winners.size() == 1;
+      next.sat_tie   = p >= 0 && winners.size() > 1 && top == AGE_TOP;
+      next.sat_claim = 1'b0;
+      next.roomless  = p >= 0 && room_pkt[0][lo][p] < 0;
+      if (p >= 0 && age[p] == AGE_TOP && front_age[0][lo][p] < AGE_TOP) begin
+        for (int b = 0; b < NUM_BUFS; b++) begin
+          if (b != p && req[b] && front_age[0][lo][b] > front_age[0][lo][p]) next.sat_claim = 1'b1;
+        end
+      end
+      if (next.roomless && next.claim[p%NUM_CLASSES] < 0) begin
+        next.claim[p%NUM_CLASSES] = next.pick;
+      end
+      next_states.push_back(next);
+    end
+  endtask
+
+  function automatic string state_text(int lo, switch_state_t state, int want);
+    string text;
+    text = (want >= 0) ? $sformatf("packet %0d", front_pkt[0][lo][want]) : "no start";
+    return $sformatf(
+        "%s (claims %0d %0d, pick %0d)", text, state.claim[0], state.claim[1], state.pick
+    );
   endfunction
 
-  function automatic bit may_claim(int lo, int pkt);
-    for (int h = 0; h < 2; h++) begin
+  // Heads of the output in cycles t - 1 and t, as buffer:packet/age, with
+  // a star for room
+  function automatic string heads_text(int lo);
+    string text;
+    text = "";
+    for (int h = 1; h >= 0; h--) begin
+      text = {text, (h == 1) ? "heads before" : ", now"};
       for (int b = 0; b < NUM_BUFS; b++) begin
-        if (claim_pkt[h][lo][b] == pkt) return 1'b1;
+        if (front_pkt[h][lo][b] < 0) continue;
+        text = {
+          text,
+          $sformatf(
+              " %0d:%0d/%0d%s",
+              b,
+              front_pkt[h][lo][b],
+              front_age[h][lo][b],
+              (room_pkt[h][lo][b] >= 0) ? "*" : ""
+          )
+        };
+      end
+    end
+    return text;
+  endfunction
+
+  function automatic bit claim_held(int lo, int except);
+    foreach (sw_state[lo][k]) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (sw_state[lo][k].claim[c] >= 0 && sw_state[lo][k].claim[c] != except) return 1'b1;
       end
     end
     return 1'b0;
   endfunction
+
+  task automatic switch_step(int lo, int start_buf);
+    switch_state_t states     [$];
+    switch_state_t agreed     [$];
+    switch_state_t first;
+    bit            first_pick;
+    string         allowed;
+    int            start_pkt;
+
+    // The pick of the cycle before claims its class in the cycle it is due
+    // to start when it has no room then. Whether it is due while the output
+    // is busy is left open.
+    foreach (sw_state[lo][k]) begin
+      switch_state_t state;
+      int            due_buf;
+      state   = sw_state[lo][k];
+      due_buf = front_buf(lo, state.pick);
+      if (due_buf >= 0 && room_pkt[0][lo][due_buf] < 0 && state.claim[due_buf%NUM_CLASSES] < 0)
+      begin
+        if (!was_free[lo]) states.push_back(state);
+        state.claim[due_buf%NUM_CLASSES] = state.pick;
+      end
+      states.push_back(state);
+    end
+    next_states.delete();
+    allowed   = "";
+    start_pkt = (start_buf >= 0) ? front_pkt[0][lo][start_buf] : -1;
+    if (start_buf >= 0 && room_pkt[0][lo][start_buf] < 0) begin
+      fail($sformatf(
+           "output %0d: packet %0d started without room or not at the front", lo, start_pkt));
+    end
+
+    foreach (states[k]) begin
+      bit from_pick;
+      int want;
+      want = expected_start(lo, states[k], from_pick);
+      if (want != start_buf) begin
+        if (k < 4) allowed = {allowed, (k > 0) ? ", " : "", state_text(lo, states[k], want)};
+        continue;
+      end
+      if (agreed.size() == 0) begin
+        first      = states[k];
+        first_pick = from_pick;
+      end
+      agreed.push_back(states[k]);
+      add_successors(lo, states[k], from_pick, start_buf);
+    end
+
+    // Keep going from every state after an error
+    if (agreed.size() == 0) begin
+      fail($sformatf(
+           "output %0d: %s, the switch rules give %s; %s; output %s",
+           lo,
+           (start_buf >= 0) ? $sformatf(
+               "packet %0d started", start_pkt
+           ) : "no start",
+           allowed,
+           heads_text(
+               lo
+           ),
+           was_free[lo] ? "free" : "busy"
+           ));
+      foreach (states[k]) begin
+        agreed.push_back(states[k]);
+        add_successors(lo, states[k], states[k].pick == start_pkt, start_buf);
+      end
+      first      = states[0];
+      first_pick = 1'b0;
+    end
+
+    // Heads eligible in every state that agrees
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      sure_pkt[1][lo][b] = sure_pkt[0][lo][b];
+      sure_pkt[0][lo][b] = room_pkt[0][lo][b];
+      foreach (agreed[k]) begin
+        if (!eligible(lo, b, agreed[k])) sure_pkt[0][lo][b] = -1;
+      end
+    end
+
+    // Coverage from the first state that agrees
+    if (first.claim[0] >= 0 || first.claim[1] >= 0) cov_claim_held++;
+    if (start_buf >= 0) begin
+      if (first.claim[start_buf%NUM_CLASSES] == start_pkt) cov_claim_started++;
+      if (first_pick) begin
+        cov_rule_idle++;
+        if (first.rivals > 0) cov_contest++;
+        if (first.older) cov_older++;
+        if (first.sat_tie) cov_sw_tie++;
+        if (first.sat_claim) cov_claim_sat++;
+        if (first.roomless) cov_claim_first++;
+      end else begin
+        cov_rule_lone++;
+        if (front_pkt[1][lo][start_buf] != start_pkt) cov_lone_arrival++;
+      end
+    end else if (was_free[lo]) begin
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        if (eligible(lo, b, first)) begin
+          cov_claim_idle++;
+          break;
+        end
+      end
+    end
+
+    // Merge equal states
+    sw_state[lo].delete();
+    foreach (next_states[k]) begin
+      bit seen;
+      seen = 1'b0;
+      foreach (sw_state[lo][j]) begin
+        if (sw_state[lo][j].claim == next_states[k].claim &&
+            sw_state[lo][j].pick == next_states[k].pick)
+          seen = 1'b1;
+      end
+      if (!seen) sw_state[lo].push_back(next_states[k]);
+    end
+    if (sw_state[lo].size() > states_most) states_most = sw_state[lo].size();
+  endtask
+
+  // A head with a saturated age that stays eligible sees at most
+  // NUM_BUFS - 1 starts of other row buffers before its own
+  task automatic check_turns(int lo, bit started, int start_buf);
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      int p;
+      p = sure_pkt[1][lo][b];
+      if (p >= 0 && sure_pkt[0][lo][b] == p && front_age[1][lo][b] == AGE_TOP) begin
+        if (sw_wait_pkt[lo][b] != p) begin
+          sw_wait_pkt[lo][b] = p;
+          sw_wait[lo][b]     = 0;
+        end
+        if (started && start_buf != b) begin
+          sw_wait[lo][b]++;
+          if (sw_wait[lo][b] > cov_sw_wait_max) cov_sw_wait_max = sw_wait[lo][b];
+          if (sw_wait[lo][b] > NUM_BUFS - 1) begin
+            fail($sformatf(
+                 "output %0d: saturated packet %0d passed over %0d times", lo, p, sw_wait[lo][b]));
+          end
+        end
+      end else begin
+        sw_wait_pkt[lo][b] = -1;
+        sw_wait[lo][b]     = 0;
+      end
+    end
+  endtask
 
   // ==========================================================================
   // Grant return arbiter contract
@@ -1627,7 +1839,6 @@ module tb_tile;
       owed[k]      = 0;
       chan_open[k] = 1'b0;
       was_free[k]  = 1'b1;
-      had_head[k]  = 1'b0;
       deny_new[k]  = 0;
       for (int t = 0; t < NUM_TAGS; t++) begin
         tag_busy[k][t]    = 1'b0;
@@ -1651,12 +1862,12 @@ module tb_tile;
       for (int b = 0; b < NUM_BUFS; b++) begin
         front_pkt[0][k][b] = -1;
         front_pkt[1][k][b] = -1;
-        claim_pkt[0][k][b] = -1;
-        claim_pkt[1][k][b] = -1;
-        elig_pkt[0][k][b]  = -1;
-        elig_pkt[1][k][b]  = -1;
-        elig_age[0][k][b]  = 0;
-        elig_age[1][k][b]  = 0;
+        front_age[0][k][b] = 0;
+        front_age[1][k][b] = 0;
+        room_pkt[0][k][b]  = -1;
+        room_pkt[1][k][b]  = -1;
+        sure_pkt[0][k][b]  = -1;
+        sure_pkt[1][k][b]  = -1;
         sw_wait[k][b]      = 0;
         sw_wait_pkt[k][b]  = -1;
       end
@@ -1669,7 +1880,18 @@ module tb_tile;
       d_cgnt[k]       = '0;
       d_croom[k]      = '0;
     end
-    for (int b = 0; b < NUM_BUFS; b++) roomless_pkt[b] = -1;
+    for (int k = 0; k < TILE_DIM; k++) begin
+      switch_state_t state;
+      state.claim = '{default: -1};
+      state.pick = -1;
+      state.rivals = 0;
+      state.older = 1'b0;
+      state.sat_tie = 1'b0;
+      state.sat_claim = 1'b0;
+      state.roomless = 1'b0;
+      sw_state[k].push_back(state);
+    end
+    states_most = 1;
     for (int mode = 0; mode <= MODE_SLOW; mode++) begin
       long_worst_front[mode] = 0;
       long_worst_room[mode]  = 0;
@@ -1814,7 +2036,12 @@ module tb_tile;
     require("channel bubbles", cov_gap, 20);
     require("heads held for room", cov_room_block, 20);
     require("grant return picks passed over", cov_vc_arb_passed, 20);
-    require("cycles with a possible claim", cov_claim_risk, 20);
+    require("cycles with a claim held", cov_claim_held, 20);
+    require("claimants started", cov_claim_started, 20);
+    require("claimants at the saturated age", cov_claim_sat, 1);
+    require("starts picked without room", cov_claim_first, 1);
+    $display("  %-28s %0d", "idle beside an eligible head", cov_claim_idle);
+    $display("  %-28s %0d", "most switch states", states_most);
     require("other class beside a claim", cov_long_other, 4);
     require("room steps against long heads", long_steps_all, 4);
     $display("  %-28s %0d and %0d cycles", "close: worst front, room",
