@@ -50,15 +50,19 @@ table.
 Entry      Phase          Stimulus                          Checks
 =========  =============  ================================  ===============================
 unit-tile  long close     A 9-flit packet from one input    After its claim no other packet
-                          to a local output, 1-flit         of its class starts there, it
+                          to a local output, and 1-flit     of its class starts there, it
                           packets of its class from every   starts within SWITCH_WAIT
-                          other input to that output and    counted cycles of having room
-                          2-flit packets of the other       (27 at TILE_DIM 2, 45 at 4),
-                          class from its own input. The     and a head of the other class
-                          room of the class is held at 8    that is eligible for two cycles
-                          flits and reaches 9 only in a     is not held back (section 3.7)
-                          cycle after which a 1-flit head
-                          would start
+                          other input to that output, half  counted cycles of having room
+                          of them replaced by 2-flit        (27 at TILE_DIM 2, 45 at 4),
+                          packets of the other class. Its   and a head of the other class
+                          own input sends only such 2-flit  that is eligible for two cycles
+                          packets. The room of the class    is not held back (section 3.7)
+                          is below 9 flits when the 9-flit
+                          packet is sent and stays below 9
+                          for at least 18 cycles after its
+                          head reaches the front. It then
+                          reaches 9 only in a cycle after
+                          which a 1-flit head would start
 unit-tile  long steady    As long close without the other   As long close, and the 9-flit
                           class, with every flit returned   packet starts within 12 +
                           COL_RET (4) cycles after its      SWITCH_WAIT cycles of its claim
@@ -77,28 +81,50 @@ unit-ibuf  denial stream  48 requests on the tags of        A move is read in ev
 =========  =============  ================================  ===============================
 
 Each long phase has four rounds at each size, with the 9-flit packet on each
-input and class in turn. The packet is sent only when no head of its output
-has waited at the front without room, and the 1-flit packets pause until
-then. No other head can then hold a claim, and the packet is the oldest head
-of the output, so it is picked in its first cycle at the front. It takes the
-claim in that cycle, or in the next when it had room at the pick and lost
-it. A round also fails when the packet has not started 400 cycles after
+input and class in turn. The packet is sent only when no state of the switch
+model below holds a claim on its output, and the 1-flit packets pause until
+then. In long close the room of its class must also be below 9 flits, and
+the 1-flit packets go on until it is. The packet is the oldest head of the
+output, so it is picked in its first cycle at the front. It takes the claim
+in that cycle, or in the next when it had room at the pick and lost it. A
+round also fails when the packet has not started 400 cycles after that
+pick, or when a state of the model holds another claim on the output at
 that pick.
 
 Throughout unit-ibuf, the move_nonmin pulses up to cycle s + NUM_ENTRIES + 1
 must be at least as many as the denials whose move waits from cycle s or
 earlier.
 
-The claim of the tile switch cannot be seen at the ports of mr_tile. In the
-other phases of unit-tile the model therefore leaves out each start rule
-that a claim could change while a head that has waited at the front without
-room is still there, and the claim rule is checked only in the long phases,
-whose stimulus makes the 9-flit packet the claimant.
+The claims and the pick of the tile switch cannot be seen at the ports of
+mr_tile. For every local output the unit-tile model therefore keeps each
+state of them that the rules of the Microarchitecture document, section 3.7,
+allow and that agrees with the starts seen so far. A state holds the claimant of each class, or none, and
+the pick of the cycle before. In every cycle a state requires one start: its
+pick when the output is free and the pick is eligible, otherwise the only
+eligible head, otherwise none. A state that disagrees with the column
+channel is dropped, and a start that no state allows is an error. Any
+requester of the largest age may be picked, a claimant with room requests
+at the saturated age, and a pick without room claims its class from the
+next cycle. A pick that has no room in the cycle it is due to start claims
+its class in that cycle, so no other head of the class is eligible then.
 
-The new phases were run on the RTL without the claim rule and without the
-round-robin read, unit-tile at TILE_DIM 2 and 4 and unit-ibuf at TILE_DIM 2,
-each with seeds 1 to 3. Their results were the same for every seed and are
-listed in the following table. They have not been run on the RTL with
+That section leaves three points open, and the model keeps both outcomes of
+each. They are whether a head that starts is a requester of the pick in the
+same cycle, whether a claimant that starts as the only eligible head frees
+its class for that pick, and whether a pick without room claims its class
+in the cycle after it was made while the output is busy. The bound of
+NUM_BUFS - 1 starts for a saturated head counts only heads that are
+eligible in every remaining state. The model checks every phase, the long
+phases included.
+
+The new phases were first run on the RTL without the claim rule and without
+the round-robin read, unit-tile at TILE_DIM 2 and 4 and unit-ibuf at
+TILE_DIM 2, each with seeds 1 to 3. In that version of unit-tile only the
+input of the 9-flit packet sent packets of the other class in long close,
+the room was not held for 18 cycles, and the model left out each start rule
+that a claim could change while a head that had waited at the front without
+room was still there. The results were the same for every seed and are
+listed in the following table. unit-ibuf has not been run on the RTL with
 either change.
 
 =========  =============  ======  ===========================================
@@ -129,6 +155,35 @@ Every other phase of unit-tile passed, except that at TILE_DIM 2 with seeds
 20), which the testbench before the long phases misses in the same way.
 unit-ibuf stops at the denial stream, so its phases before it passed and its
 last phase, the full buffer at the end, did not run.
+
+The present unit-tile, with the switch model, was run on the RTL with the
+claim rule by ``TILE_DIMS="2 4" dv/unit/tile/run.sh`` with seeds 1 to 3.
+The results are listed in the following table, with the longest wait of
+the 9-flit packet in each long phase, counted from its first cycle at the
+front and, for long close and long slow, from the first cycle with room
+less the cycles it waited for a flit. All values are in cycles.
+
+====  ========  ======  ==============  ===========  ==========  ========
+Seed  TILE_DIM  Result  Long close      Long steady  Long slow   States
+====  ========  ======  ==============  ===========  ==========  ========
+1     2         Pass    22 and 2        1            12 and 0    12
+1     4         Pass    22 and 2        1            8 and 0     48
+2     2         Fail    22 and 2        1            12 and 0    12
+2     4         Pass    22 and 2        1            8 and 0     54
+3     2         Pass    22 and 2        1            12 and 0    12
+3     4         Pass    22 and 2        1            8 and 0     52
+====  ========  ======  ==============  ===========  ==========  ========
+
+States is the largest number of switch states that the model held for one
+output. In every round of long close the 9-flit packet took the claim at
+the front without room, held it while 10 packets of the other class and
+none of its own class started, and started 2 cycles after its room reached
+9 flits, against SWITCH_WAIT (27 and 45). No model or bound check failed.
+Seed 2 at TILE_DIM 2 missed only the cover count of cancels after their
+grant (15 of 20). The testbench of the previous release misses the same
+count at TILE_DIM 2 with seeds 2 and 3 (18 and 17 of 20), and the cancel
+stimulus is unchanged. A saturated head saw at most 2 starts of other row
+buffers before its own at TILE_DIM 2 and 6 at 4, against NUM_BUFS - 1.
 
 1.3 Checkers
 ------------
@@ -439,11 +494,15 @@ head has entered                granted before its request (one flit each),
                                 stream granted while it was routed and shown
                                 on its lane
 The long head leaves more than  COL_RET (4) for the return of the last flit
-29 cycles after the last        ahead of it, SWITCH_WAIT (18), 5 cycles from
-packet ahead of it              the start to the output register (section 4
-                                of the same document) and 2 cycles of
+37 cycles after the last        ahead of it, SWITCH_WAIT ((TILE_DIM + 1) x
+packet ahead of it              MAX_PKT_FLITS, 27), 4 cycles from the start
+                                to the output register and 2 cycles of
                                 out_ready low
 ==============================  ==============================================
+
+A start is seen on the column channel one cycle later (section 3.7 of the
+same document), and mr_col and mr_tx add two cycles and one (section 4), so
+the path from the start to the output register takes 4 cycles.
 
 top2-alt-same checks the alternate rule of the Interface Specification,
 section 5.5. The first global port is held at zero credits, and the
@@ -465,10 +524,10 @@ input. The reference model applies the same rule to every test. It leaves
 out a Valiant candidate on the only minimal port of a head while ADAPT_BIAS
 is above ADAPT_HYST, and ``dv/tb/model_test.cpp`` has cases for it.
 
-Both tests fail on the RTL of this release, which has neither rule, and
-were not run on RTL with the rules. They are not named in
-``dv/known_failures.txt``. The results with seeds 1 to 3 are listed in the
-following table.
+Both tests fail on the RTL of this release, which has neither rule. They
+are not named in ``dv/known_failures.txt``. The results with seeds 1 to 3,
+taken with the earlier bound of 29 cycles, are listed in the following
+table.
 
 ==============  ====  ======  ================================================
 Test            Seed  Result  Measured
@@ -499,6 +558,29 @@ port were moved onto Valiant routes through groups that leave on that same
 port, on the same VC. ADAPT_BIAS is 1023 in that test, so these heads could
 only have left so by a move. ``make test`` with TEST_FILTER ``^top2-`` and
 JOBS 2 passed the other 45 top2 entries.
+
+On the RTL with the claim rule and the alternate rule, the tests were run
+with ``dv/tb/run.sh`` at TILE_DIM 2 after the bound was set to 37 cycles.
+Their results are listed in the following table.
+
+=================  ====  ======  ============================================
+Test               Seed  Result  Measured
+=================  ====  ======  ============================================
+top2-long-head     1     pass    In each phase the long head left 70 to 72
+                                 cycles after it entered, with 23 stream
+                                 packets ahead of it (bound 62), and 3 cycles
+                                 after the last of them (bound 37)
+top2-long-head     2     pass    As seed 1, 70 to 71 cycles
+top2-long-head     3     pass    As seed 1, 70 to 72 cycles
+top2-alt-same      1     pass    No packet moved in the three-group phase, 18
+                                 of 32 moved in the eight-group phase, and
+                                 none left nonminimally on the port and VC of
+                                 its minimal route
+top2-window-deny   1     pass    All 1,328 packets delivered
+top2-hotspot-late  1     pass    The figures of section 3
+top2-random        1     pass
+top2-age-tie       1     pass
+=================  ====  ======  ============================================
 
 3 Full-size runs
 ================
@@ -874,7 +956,8 @@ The claims of the tile switch (the Microarchitecture document, section 3.7)
 changed mr_tile_switch, its checker, the unit-tile service rules and the
 tile-switch harness after that run. On that RTL the entries below were run
 one by one on the shared machine, at a load average of 20 to 25, and not as
-a ``.ci/run``.
+a ``.ci/run``. The unit-tile rows were run with the testbench that read the
+claims from inside the switch, before the switch model of section 1.2.
 
 =======================================  ==================================  =========
 Run                                      Result                              Wall time
@@ -899,10 +982,20 @@ mr_tile_switch
 
 top2-hotspot-late and top4-hotspot-late gave the waits of the table of
 section 3 exactly. The rows M06 and M08 on mr_tile_switch were run with
-``scripts/mutant_run.sh``, and unit-tile killed them in 121 s and 93 s. The
-mutant check as a whole, the coverage entry, ``make lint`` and ``make elab``
-as a whole, the full-size build, the perf targets and the synthesis of
-mr_tile_switch were not run on this RTL.
+``scripts/mutant_run.sh``, and unit-tile killed them in 121 s and 93 s.
+They were not run again with the switch model.
+
+On the RTL that also holds the alternate rule and the round-robin read of
+moves, the present unit-tile passed every check with seeds 1 to 3 at
+TILE_DIM 2 and 4, and missed one cover count with seed 2 at TILE_DIM 2
+(section 1.2). On a TILE_DIM 2 build of that RTL, top2-long-head with
+seeds 1 to 3, and top2-alt-same, top2-window-deny, top2-hotspot-late,
+top2-random and top2-age-tie with seed 1, passed (section 2.5). The other
+top2 tests were not run on that RTL.
+
+The mutant check as a whole, the coverage entry, ``make lint`` and
+``make elab`` as a whole, the full-size build, the perf targets and the
+synthesis of mr_tile_switch were not run on this RTL.
 
 Before the TILE_DIM 8 and 4 entries moved to ``make test-full``, one
 ``.ci/run`` of the earlier list of 60 entries, in the same conditions, ended
@@ -922,6 +1015,7 @@ The following were not run in this release:
 - top8-directed on the RTL with the ordered hold, as an entry of
   ``make test-full`` or by hand, and any other full-size test outside the
   perf targets,
-- top2-long-head, top2-alt-same and top2-window-deny on RTL with the claim
-  rule of the tile switch and the alternate rule,
+- top2-long-head and top2-alt-same with seeds other than those of
+  section 2.5, and top2-window-deny with seeds other than 1, on RTL with the
+  claim rule of the tile switch and the alternate rule,
 - a proof of the tile wait bounds above TILE_DIM 2.
