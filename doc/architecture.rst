@@ -792,7 +792,9 @@ The oldest head of an output and class keeps its place while it waits for
 room. Each output holds one claim per class (claim_q). The arbiter takes
 heads without room as requesters, and a pick that has no room, in the cycle
 it is made or in the cycle it is due to start, takes the claim of its class
-and holds it until its head starts. While a head holds the claim, no other
+and holds it until its head starts. A pick that finds no room in the cycle
+it is due to start holds the claim from that cycle on, so no other head of
+its class is eligible in that cycle. While a head holds the claim, no other
 head of its class is eligible or a requester on that output, so the room of
 its class can only rise. Heads of the other class are not held back. Once
 the claimant has room it is a requester again and arbitrates at the
