@@ -75,8 +75,9 @@ one 425 MHz clock and is configured over a 32-bit AXI4-Lite port.
 The requirement figures below were measured with seed 1 and GNT_CAP at its
 reset value of 54 on a full-size model (TILE_DIM 8) built before the ordered
 hold across a bank swap was added and before the request window was rebuilt
-per input VC. They have not been measured again on the RTL of this release
-(see the known issues).
+per input VC, the claims of the tile switch, the alternate rule and the
+round-robin move reads. They have not been measured again on the RTL of this
+release (see the known issues).
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -91,7 +92,7 @@ per input VC. They have not been measured again on the RTL of this release
 On the RTL of this release the same tests at TILE_DIM 2 (4 ports, seed 1,
 `bash dv/tb/run.sh 2 TEST 1` with TEST one of perf-latency, perf-uniform,
 perf-hotspot and perf-adaptive) gave a zero-load latency of 20 cycles, an
-accepted throughput of 0.955, a longest hot-spot head wait of 29 cycles with
+accepted throughput of 0.952, a longest hot-spot head wait of 27 cycles with
 3 senders, 100.0 % nonminimal (182 of 182) with the global port held and
 0.00 % (0 of 1,000) idle. These reduced sizes do not stand for the full-size
 requirement.
@@ -106,12 +107,11 @@ Every item below is open.
 
 | Item | Reason |
 |---|---|
-| Full-size figures not measured again | The perf targets and the full-size build have not been run on the rebuilt request window, whose dispatch choice across row buffers is now round-robin and whose grants reach the dispatch choice one cycle later, so the figures of the results table are those of the earlier RTL. |
+| Full-size figures not measured again | The perf targets have not been run on the rebuilt request window or on the claims of the tile switch, so the figures of the results table are those of the earlier RTL. The full-size verilation needs about 15 GB in one process and was stopped twice by the out-of-memory killer while layouts and other builds shared the 24 GB machine. With the claims of the tile switch, top4-random passed and top4-hotspot-late gave the waits of the earlier RTL (the Verification document, section 3). |
 | Uniform throughput falls with a low GNT_CAP | Software that sets GNT_CAP below about 40 gives up throughput, as make perf-uniform showed at the reset value of the first plan (the Verification document, section 3). |
-| Request window over its cell budget | The window comes to 95,507 cells before ABC against its budget of 50,000 (5,528 flops against 6,000), most of them in its target counts and ranks and its dispatch choice (the Implementation document, section 1.4). |
+| Request window over its cell budget | After two reworks the window comes to 82,292 cells before ABC against its budget of 50,000 (5,752 flops against 6,000). The rest is per entry by structure: target counts, room compares, wait counters and the dispatch pair rules. Reaching the budget needs changes to the rules of the Microarchitecture document, sections 3.1 and 3.4 (the Implementation document, section 1.4). |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8, so there only slang reads the whole top (the Verification document, section 8). |
 | Order check skips moved packets | The scoreboard cannot tell a packet moved to its alternate from one routed Valiant at its head, so the order of a pair in which either packet leaves on a Valiant-only route is not checked. Ordered packets are always checked (the Interface Specification, section 10). |
-| Alternate equal to the minimal target | At the source switch the Valiant alternate can name the same output and output VC as the minimal route, so a denial or a move leaves the packet on the starved output with no alternate left. mr_adapt does not yet treat such an alternate as none (the Design Review, section 5, M3). |
 | Age arbiter wait bound is 2 (N - 1) grants | A requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds only once the waiting age has saturated (the Microarchitecture document, section 10.1). |
 | Tile wait bound only at TILE_DIM 2 and only while eligible | The switch and lane bounds are proved at TILE_DIM 2 with 2-bit ages and are only simulated at 4 and 8. The switch bound holds while the head stays eligible: a head whose column room reaches its length only in the cycle another pick starts can be passed at every start, so a long packet behind a stream of short ones on one output and class has no proved bound (the Microarchitecture document, section 10.3). |
 | One mutant waived | M24 would need the route pipeline and mr_ibuf in one proof (the Verification document, section 6). |
