@@ -1,24 +1,32 @@
 [tasks]
-prove_switch prove switch
-cover_switch cover switch
+prove_claim  prove switch claim
+prove_wait   prove switch wait
+prove_turn   prove switch turn
+cover_switch cover switch all
 prove_lanes  prove lanes
 cover_lanes  cover lanes
 
 [options]
 prove: mode prove
+prove_wait: depth 3
 prove_lanes: depth 6
 cover: mode cover
 cover_switch: depth 40
 cover_lanes: depth 24
 
 [engines]
-prove_switch: abc pdr
+prove_claim: abc pdr
+prove_wait: smtbmc bitwuzla
+prove_turn: abc pdr
 prove_lanes: smtbmc yices
 cover: smtbmc yices
 
 [script]
-switch: read_slang -DMR_TILE_DIM=2 mr_pkg.sv mr_age_arb.sv mr_tile_rowbuf.sv mr_tile_switch.sv tile_switch_prf.sv --top tile_switch_prf
-lanes:  read_slang -DMR_TILE_DIM=2 mr_pkg.sv mr_age_arb.sv mr_tile_slot.sv mr_tile_slots.sv tile_slots_prf.sv --top tile_slots_prf
+claim: read_slang -DMR_TILE_DIM=2 mr_pkg.sv mr_age_arb.sv mr_tile_rowbuf.sv mr_tile_switch.sv tile_switch_prf.sv --top tile_switch_prf -G PROPERTY=1
+wait:  read_slang -DMR_TILE_DIM=2 mr_pkg.sv mr_age_arb.sv mr_tile_rowbuf.sv mr_tile_switch.sv tile_switch_prf.sv --top tile_switch_prf -G PROPERTY=2
+turn:  read_slang -DMR_TILE_DIM=2 mr_pkg.sv mr_age_arb.sv mr_tile_rowbuf.sv mr_tile_switch.sv tile_switch_prf.sv --top tile_switch_prf -G PROPERTY=3
+all:   read_slang -DMR_TILE_DIM=2 mr_pkg.sv mr_age_arb.sv mr_tile_rowbuf.sv mr_tile_switch.sv tile_switch_prf.sv --top tile_switch_prf
+lanes: read_slang -DMR_TILE_DIM=2 mr_pkg.sv mr_age_arb.sv mr_tile_slot.sv mr_tile_slots.sv tile_slots_prf.sv --top tile_slots_prf
 switch: prep -top tile_switch_prf
 lanes:  prep -top tile_slots_prf
 

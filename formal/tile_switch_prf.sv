@@ -5,6 +5,9 @@
 module tile_switch_prf
   import mr_pkg::*;
 #(
+    // Property to assert, numbered as in the Microarchitecture document
+    // (section 10.1), or 0 for all three
+    parameter  int PROPERTY = 0,
     localparam int NUM_BUFS = TILE_DIM * NUM_CLASSES,
     localparam int BOUND    = NUM_BUFS - 1,
     localparam int BUF_BITS = $clog2(NUM_BUFS),
@@ -173,20 +176,32 @@ module tile_switch_prf
   // --------------------------------------------------------------------------
   // Watched head
   // --------------------------------------------------------------------------
-  logic [TILE_DIM-1:0][NUM_BUFS-1:0] waiting;
-  logic [TILE_DIM-1:0][NUM_BUFS-1:0] fits;
-  logic [TILE_DIM-1:0][NUM_BUFS-1:0] start;
-  logic [TILE_DIM-1:0][NUM_BUFS-1:0] claim;
-  logic [TILE_DIM-1:0][NUM_BUFS-1:0] elig;
-  logic [TILE_DIM-1:0][NUM_BUFS-1:0][AGE_BITS-1:0] age;
+  logic [TILE_DIM-1:0][   NUM_BUFS-1:0]                waiting;
+  logic [TILE_DIM-1:0][   NUM_BUFS-1:0]                fits;
+  logic [TILE_DIM-1:0][   NUM_BUFS-1:0]                start;
+  logic [TILE_DIM-1:0][   NUM_BUFS-1:0]                claim;
+  logic [TILE_DIM-1:0][   NUM_BUFS-1:0]                elig;
+  logic [TILE_DIM-1:0][   NUM_BUFS-1:0][ AGE_BITS-1:0] age;
+  logic [TILE_DIM-1:0][   NUM_BUFS-1:0]                pick;
+  logic [TILE_DIM-1:0][   NUM_BUFS-1:0]                source;
+  logic [TILE_DIM-1:0]                                 busy;
+  logic [TILE_DIM-1:0][ FLITS_BITS-1:0]                out_need;
+  logic [TILE_DIM-1:0][ FLITS_BITS-1:0]                out_sent;
+  logic [TILE_DIM-1:0][NUM_CLASSES-1:0][ROOM_BITS-1:0] out_room;
 
   for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_tap
-    assign waiting[lo] = dut.g_out[lo].waiting;
-    assign fits[lo]    = dut.g_out[lo].fits;
-    assign start[lo]   = dut.g_out[lo].start;
-    assign claim[lo]   = dut.g_out[lo].claim_q;
-    assign elig[lo]    = dut.g_out[lo].elig;
-    assign age[lo]     = dut.g_out[lo].age;
+    assign waiting[lo]  = dut.g_out[lo].waiting;
+    assign fits[lo]     = dut.g_out[lo].fits;
+    assign start[lo]    = dut.g_out[lo].start;
+    assign claim[lo]    = dut.g_out[lo].claim_q;
+    assign elig[lo]     = dut.g_out[lo].elig;
+    assign age[lo]      = dut.g_out[lo].age;
+    assign pick[lo]     = dut.g_out[lo].sel_q;
+    assign source[lo]   = dut.g_out[lo].src_q;
+    assign busy[lo]     = dut.g_out[lo].busy_q;
+    assign out_need[lo] = dut.g_out[lo].need_q;
+    assign out_sent[lo] = dut.g_out[lo].sent_q;
+    assign out_room[lo] = dut.g_out[lo].room_q;
   end
 
   logic [NUM_BUFS-1:0] watch_mask;
@@ -239,21 +254,176 @@ module tile_switch_prf
     end
   end
 
-  always_comb begin
-    if (rst_n && claimed) begin
-      assert (!passed);
+  if (PROPERTY == 0 || PROPERTY == 1) begin : g_claim
+    always_comb begin
+      if (rst_n && claimed) begin
+        assert (!passed);
+      end
     end
   end
 
-  always_comb begin
-    if (rst_n && ready_q) begin
-      assert (ready && counting);
+  if (PROPERTY == 0 || PROPERTY == 2) begin : g_wait
+    always_comb begin
+      if (rst_n && ready_q) begin
+        assert (ready && counting);
+      end
     end
   end
 
-  always_comb begin
-    if (rst_n && counting) begin
-      assert (others_q <= COUNT_W'(BOUND));
+  if (PROPERTY == 0 || PROPERTY == 3) begin : g_turn
+    always_comb begin
+      if (rst_n && counting) begin
+        assert (others_q <= COUNT_W'(BOUND));
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Invariants of the wait proof
+  // --------------------------------------------------------------------------
+  // Property 2 is not inductive on its own. The assertions below give the
+  // packet order in every row buffer, both room accounts and the claims, and
+  // are proved together with it by k-induction.
+  if (PROPERTY == 2) begin : g_inv
+    localparam int PTR_W = $clog2(ROW_BUF_FLITS);
+    localparam int CNT_W = $clog2(ROW_BUF_FLITS + 1);
+    localparam int SUM_W = 8;
+
+    // Row buffers
+    for (genvar i = 0; i < TILE_DIM; i++) begin : g_in
+      always_comb begin
+        if (rst_n && g_row[i].open_q) begin
+          assert ((g_row[i].sent_q != '0) && (g_row[i].sent_q < g_row[i].need_q) &&
+                  (32'(g_row[i].need_q) <= MAX_PKT_FLITS));
+        end
+      end
+
+      for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
+        localparam int B = i * NUM_CLASSES + c;
+
+        logic [     PTR_W-1:0] rd;
+        logic [     PTR_W-1:0] wr;
+        logic [     CNT_W-1:0] count;
+        logic                  streamed;
+        logic                  streams;
+        logic [FLITS_BITS-1:0] stream_need;
+        logic [FLITS_BITS-1:0] stream_sent;
+        logic                  input_open;
+        logic                  order;
+        logic                  closed;
+        logic [FLITS_BITS-1:0] need;
+        logic [FLITS_BITS-1:0] sent;
+        logic [     SUM_W-1:0] total;
+
+        assign rd         = dut.g_in[i].g_cls[c].u_buf.rd_q;
+        assign wr         = dut.g_in[i].g_cls[c].u_buf.wr_q;
+        assign count      = dut.g_in[i].g_cls[c].u_buf.count_q;
+        assign input_open = g_row[i].open_q && (g_row[i].cls_q == 1'(c));
+
+        // Outputs streaming this buffer
+        always_comb begin
+          streamed    = 1'b0;
+          streams     = 1'b0;
+          stream_need = '0;
+          stream_sent = '0;
+          for (int lo = 0; lo < TILE_DIM; lo++) begin
+            if (busy[lo] && source[lo][B]) begin
+              streams     = streams | streamed;
+              streamed    = 1'b1;
+              stream_need = out_need[lo];
+              stream_sent = out_sent[lo];
+            end
+          end
+        end
+
+        // Walk the flits from the front. A head follows a tail, every flit
+        // is of this class, and a packet ends with a tail by length + 1
+        // flits. The front packet continues the stream, if there is one.
+        always_comb begin
+          logic [PTR_W:0] index;
+          mr_fab_flit_t   flit_at;
+          order  = 1'b1;
+          closed = !streamed;
+          need   = stream_need;
+          sent   = stream_sent;
+          for (int k = 0; k < ROW_BUF_FLITS; k++) begin
+            if (CNT_W'(k) < count) begin
+              index = (PTR_W + 1)'(rd) + (PTR_W + 1)'(k);
+              if (index >= (PTR_W + 1)'(ROW_BUF_FLITS)) begin
+                index = index - (PTR_W + 1)'(ROW_BUF_FLITS);
+              end
+              flit_at = dut.g_in[i].g_cls[c].u_buf.mem[index];
+              if (k == 0) begin
+                order = order && (dut.g_in[i].g_cls[c].u_buf.is_head_q == flit_at.head) &&
+                    (dut.g_in[i].g_cls[c].u_buf.length_q == flit_at.length);
+              end
+              order = order && (flit_at.head == closed) && (flit_at.vc[VC_BITS-1] == 1'(c));
+              if (flit_at.head) begin
+                order = order && (32'(flit_at.length) < MAX_PKT_FLITS);
+                need  = FLITS_BITS'(flit_at.length) + FLITS_BITS'(1);
+                sent = FLITS_BITS'(1);
+              end else begin
+                sent = sent + FLITS_BITS'(1);
+              end
+              order  = order && (sent <= need) && ((sent != need) || flit_at.tail);
+              closed = flit_at.tail;
+            end
+          end
+        end
+
+        assign total = SUM_W'(g_row[i].room_q[c]) + SUM_W'(count) + SUM_W'(room_ret[i][c]) +
+            (input_open ? SUM_W'(g_row[i].need_q - g_row[i].sent_q) : '0);
+
+        always_comb begin
+          if (rst_n) begin
+            assert ((32'(rd) < ROW_BUF_FLITS) && (32'(count) <= ROW_BUF_FLITS) &&
+                    (32'(wr) == (32'(rd) + 32'(count)) % ROW_BUF_FLITS));
+            assert (!streams);
+            assert (order);
+            assert (closed ? !input_open :
+                    (input_open && (g_row[i].need_q == need) && (g_row[i].sent_q == sent)));
+            assert (total == SUM_W'(ROW_BUF_FLITS));
+          end
+        end
+      end
+    end
+
+    // Outputs
+    for (genvar lo = 0; lo < TILE_DIM; lo++) begin : g_out
+      logic [NUM_CLASSES-1:0][NUM_BUFS-1:0] mask;
+      logic [NUM_CLASSES-1:0][SUM_W-1:0]    total;
+
+      for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
+        for (genvar b = 0; b < NUM_BUFS; b++) begin : g_buf
+          assign mask[c][b] = (b % NUM_CLASSES) == c;
+        end
+
+        assign total[c] = SUM_W'(out_room[lo][c]) + SUM_W'(g_col[lo].held_q[c]) +
+            SUM_W'(cflit_valid[lo] && (cflit[lo].vc[VC_BITS-1] == 1'(c))) +
+            ((busy[lo] && ((source[lo] & mask[c]) != '0)) ?
+             SUM_W'(out_need[lo] - out_sent[lo]) : '0);
+
+        always_comb begin
+          if (rst_n) begin
+            assert (total[c] == SUM_W'(COL_BUF_FLITS));
+            assert (((claim[lo] & mask[c]) & ((claim[lo] & mask[c]) - 1'b1)) == '0);
+            assert (((claim[lo] & mask[c]) == '0) || ((pick[lo] & mask[c] & ~claim[lo]) == '0));
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          assert ((pick[lo] & (pick[lo] - 1'b1)) == '0);
+          assert ((claim[lo] & ~waiting[lo]) == '0);
+          assert ((pick[lo] & ~waiting[lo]) == '0);
+          if (busy[lo]) begin
+            assert ((source[lo] != '0) && ((source[lo] & (source[lo] - 1'b1)) == '0));
+            assert ((out_sent[lo] != '0) && (out_sent[lo] < out_need[lo]) &&
+                    (32'(out_need[lo]) <= MAX_PKT_FLITS));
+          end
+        end
+      end
     end
   end
 
