@@ -1273,35 +1273,41 @@ fails when a proof fails, is undecided, times out or cannot run. Each main
 property has a cover that shows its condition is reached, and each cover run
 also counts as a proof line. Without the tile proofs the run takes about two
 minutes on an idle machine, and no proof uses more than 70 MB. With them,
-``make formal`` passed all twelve lines in 17 minutes on a shared machine
-with a load average of 20 to 30, of which the four tile lines took 868 s and
-tile-lanes alone 600 s. Run again alone on the same machine, tile-lanes took
-91 s. The idle time of the whole run has not been measured. Its largest
-process peaked at 450 MB. The formal entry of the test list runs it.
+``make formal`` passed all fourteen lines in 6.5 minutes (384 s) on a shared
+machine with a load average of 13 to 17. Of that time the tile-switch lines
+took 216 s, tile-switch-wait alone 182 s, and the tile-lanes lines 102 s. In
+earlier runs under heavier load tile-lanes took between 91 s and 600 s. The
+idle time of the whole run has not been measured. In a separate run of
+tile-switch-wait its largest process peaked at 455 MB. The formal entry of
+the test list runs the whole set.
 
 The proofs are listed in the following table.
 
-===============  ==================================  ===================  =========
-Proof            Unit and size                       Engine               Result
-===============  ==================================  ===================  =========
-arb-order        mr_age_arb, N 4, ages of 3 bits     abc pdr              unbounded
-arb-wait         mr_age_arb, N 4, ages of 3 bits     abc pdr              unbounded
-tile-switch      mr_tile_switch, TILE_DIM 2, ages    abc pdr              undecided
-                 of 2 bits
-tile-lanes       mr_tile_slots, TILE_DIM 2, ages of  smtbmc (yices)       unbounded
-                 2 bits
-tx-credit        mr_tx at full size                  smtbmc (bitwuzla)    unbounded
-ibuf-free        mr_ibuf_free, 16 slots              smtbmc (bitwuzla)    unbounded
-===============  ==================================  ===================  =========
+=================  ==================================  ===================  =========
+Proof              Unit and size                       Engine               Result
+=================  ==================================  ===================  =========
+arb-order          mr_age_arb, N 4, ages of 3 bits     abc pdr              unbounded
+arb-wait           mr_age_arb, N 4, ages of 3 bits     abc pdr              unbounded
+tile-switch-claim  mr_tile_switch, TILE_DIM 2, ages    abc pdr              unbounded
+                   of 2 bits
+tile-switch-wait   mr_tile_switch, TILE_DIM 2, ages    smtbmc (bitwuzla)    unbounded
+                   of 2 bits
+tile-switch-turn   mr_tile_switch, TILE_DIM 2, ages    abc pdr              unbounded
+                   of 2 bits
+tile-lanes         mr_tile_slots, TILE_DIM 2, ages of  smtbmc (yices)       unbounded
+                   2 bits
+tx-credit          mr_tx at full size                  smtbmc (bitwuzla)    unbounded
+ibuf-free          mr_ibuf_free, 16 slots              smtbmc (bitwuzla)    unbounded
+=================  ==================================  ===================  =========
 
-tile-switch has not passed since the claims of section 3.7. In the runs of
-``scripts/formal.sh tile-switch`` on the RTL with the claims, on a machine
-with a load average of 20 to 25, PDR proved properties 1 and 3 of section
-10.1 within five minutes and had not decided property 2 when the run
-stopped, so the line fails. Invariants for one claim per class, a claimant
-at the front of its row buffer and no stream from a row buffer whose front
-is a head, added as further assertions, slowed PDR down and were taken out
-again. The cover passes.
+The three tile-switch proofs share one harness, and each asserts one
+property of section 10.1, so that each engine works on one property at a
+time. With all three in one task, PDR proved properties 1 and 3 within five
+minutes and had not decided property 2 after 1800 s. Alone, property 2 was
+still undecided by PDR after 13 minutes, and BMC from reset took 186 s to
+reach a depth of 9. Property 2 is not inductive on its own, so its task
+also asserts the invariants of section 10.1, and smtbmc proves them together
+with it by k-induction at a depth of 3.
 
 The smtbmc proofs close by k-induction at a depth of 6 or less. The free
 list is proved with a copy of ``mr_pkg.sv`` in which IBUF_FLITS is 16 and
@@ -1331,8 +1337,8 @@ with N 4 and 3-bit ages (four grants to others), and it needs a wait of
 
 tile-switch checks the claim rule of the subswitch (section 3.7) without
 assuming that the watched head has room. Its three properties are listed
-below. Properties 1 and 3 are proved, and property 2 is undecided (section
-10).
+below, and each is proved unbounded in a task of its own (tile-switch-claim,
+tile-switch-wait and tile-switch-turn).
 
 1. While a head holds the claim of its output and class, no packet of
    another row buffer of that class starts on that output.
@@ -1357,6 +1363,46 @@ MAX_PKT_FLITS flits with a saturated age that two packets of its class pass
 while it waits, once in a cycle in which it has room, as in the case of
 section 10.3 that used to starve, and then shows it start after holding the
 claim without room.
+
+Property 2 is not inductive alone, because an arbitrary state can hold a
+stream from a row buffer whose front is a head or a room counter about to
+wrap. Its task therefore asserts the invariants in the following table for
+every row buffer, input and output. They are proved together with property 2
+and none of them is assumed. A cover added by hand to the same task reached a
+claimant that kept its room while two packets of other row buffers started,
+so property 2 is not vacuous.
+
+=============  ==============================================================
+Invariant      Condition
+=============  ==============================================================
+Pointers       The read pointer is below ROW_BUF_FLITS, the count is at most
+               ROW_BUF_FLITS and the write pointer is count entries after the
+               read pointer
+Packet order   From the front of the row buffer, a head follows exactly a
+               tail, every flit is of the class of the buffer, a head is
+               shorter than MAX_PKT_FLITS and every packet ends with a tail
+               within length + 1 flits. The head fields equal the front
+               entry.
+Streams        At most one output streams a row buffer, and the front packet
+               continues that stream. A streaming output has one source and
+               has sent at least one and fewer than length + 1 flits, at most
+               MAX_PKT_FLITS.
+Open packets   A row buffer whose last flit is not a tail, or that is empty
+               while it is streamed, ends in the open packet of its input,
+               with the same length and flit count. Otherwise the input has
+               no open packet of that class. An open packet has sent fewer
+               flits than length + 1.
+Row room       Room of the input, flits held, pending room_ret and flits
+               still due from the open packet add up to ROW_BUF_FLITS, per
+               input and class
+Column room    out_room, flits held in the column buffer, the flit on the
+               column channel and flits still due from the packet on the
+               output add up to COL_BUF_FLITS, per output and class
+Claims         At most one claimant per output and class, and no pick of
+               another head of that class while it holds the claim. The
+               claimants and the pick wait at the front of their row buffers,
+               and the pick is one-hot or zero.
+=============  ==============================================================
 
 tile-lanes proves the order and the wait bound of the lanes. A request waits
 on its lane while its slot holds an ungranted request and is not off its lane
@@ -1466,10 +1512,9 @@ ibuf-free    Only a held slot is released                The read engine release
 10.3 Not proved
 ---------------
 
-Property 2 of tile-switch, that a claimant with room stays eligible at the
-saturated age until it starts, is undecided (section 10), so the wait of a
-claimant rests on properties 1 and 3 and on a_claim_room, a_claim_waiting
-and a_switch_wait in simulation. The proof does not bound the time until a
+The tile-switch proofs count packets and not cycles, so the cycle figure of
+SWITCH_WAIT rests on properties 2 and 3 and on a_switch_wait in simulation.
+The proof does not bound the time until a
 waiting head is first picked, because the ages of arriving heads are free
 in the harness and an older head of the other class can keep winning the
 pick. Before the claim rule a head was a requester only while it had room,

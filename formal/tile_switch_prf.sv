@@ -305,7 +305,7 @@ module tile_switch_prf
         logic [     PTR_W-1:0] wr;
         logic [     CNT_W-1:0] count;
         logic                  streamed;
-        logic                  streams;
+        logic                  shared;
         logic [FLITS_BITS-1:0] stream_need;
         logic [FLITS_BITS-1:0] stream_sent;
         logic                  input_open;
@@ -323,12 +323,12 @@ module tile_switch_prf
         // Outputs streaming this buffer
         always_comb begin
           streamed    = 1'b0;
-          streams     = 1'b0;
+          shared      = 1'b0;
           stream_need = '0;
           stream_sent = '0;
           for (int lo = 0; lo < TILE_DIM; lo++) begin
             if (busy[lo] && source[lo][B]) begin
-              streams     = streams | streamed;
+              shared      = shared | streamed;
               streamed    = 1'b1;
               stream_need = out_need[lo];
               stream_sent = out_sent[lo];
@@ -378,7 +378,7 @@ module tile_switch_prf
           if (rst_n) begin
             assert ((32'(rd) < ROW_BUF_FLITS) && (32'(count) <= ROW_BUF_FLITS) &&
                     (32'(wr) == (32'(rd) + 32'(count)) % ROW_BUF_FLITS));
-            assert (!streams);
+            assert (!shared);
             assert (order);
             assert (closed ? !input_open :
                     (input_open && (g_row[i].need_q == need) && (g_row[i].sent_q == sent)));
