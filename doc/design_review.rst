@@ -565,6 +565,7 @@ fix, and they are named here as the tests that cover it.
        of that class wait, and a claimant with room arbitrates at the
        saturated age. The claimant starts within SWITCH_WAIT, (TILE_DIM + 1)
        x MAX_PKT_FLITS cycles, of having room.
-     - tile-switch proof and its cover, a_switch_claim, a_switch_wait and
+     - tile-switch-claim, tile-switch-wait and tile-switch-turn proofs and
+       their cover, a_switch_claim, a_switch_wait and
        a_switch_turn of mr_tile_switch_chk, unit-tile long-head phase,
        top2-long-head

@@ -924,10 +924,12 @@ M44    mr_ibuf_window  unit-ibuf         Killed
 7 Formal proofs
 ===============
 
-``make formal`` runs the six SymbiYosys proofs of ``formal/proofs.txt``
-(arb-order, arb-wait, tile-switch, tile-lanes, tx-credit and ibuf-free) and a
-cover of each, and is the formal entry of the test list with a limit of
-2400 s. It starts first, because the tile-lanes proof and its cover run on
+``make formal`` runs the eight SymbiYosys proofs of ``formal/proofs.txt``
+(arb-order, arb-wait, tile-switch-claim, tile-switch-wait, tile-switch-turn,
+tile-lanes, tx-credit and ibuf-free) and six covers, and is the formal entry
+of the test list with a limit of 2400 s. One run of ``scripts/formal.sh``
+on the RTL of this release passed all 14 lines in 384 s at a load average
+of 13 to 17. It starts first, because the tile-lanes proof and its cover run on
 one core each (239 s and 435 s in a loaded run of the list, which passed
 ten of the twelve lines before the earlier limit of 900 s stopped it). Their properties,
 sizes, engines and assumptions, and what is not proved, are given in the
@@ -981,9 +983,9 @@ build-td2 and the 46 top2 tests          47 passed, 0 failed                 16 
 build-td4                                Built                               1,473 s
 top4-random, seed 1                      Pass, 11,203 cycles                 103 s
 top4-hotspot-late, seed 1                Pass, the figures of section 3      129 s
-tile-switch                              Undecided at the limit (the         1,800 s
-                                         Microarchitecture document,
-                                         section 10)
+tile-switch (one task for all three      Undecided at the limit, and then    1,800 s
+properties)                              split into three proofs that pass
+                                         (section 7)
 tile-switch-cover                        Pass                                12 s
 Verilator and slang lint of mr_tile and  Clean at TILE_DIM 2, 4 and 8
 mr_tile_switch, Yosys elaboration of
