@@ -87,7 +87,7 @@ release (see the known issues).
 | Same hot spot with the last input held back 5,000 cycles, longest head wait | at most 640 cycles | 618 cycles (first head of the late input, behind 68 heads), 569 cycles for the other inputs | make perf-hotspot-late |
 | Minimal global port held at zero credits, new packets to its groups nonminimal within 100 cycles | at least 80 % | 100.0 % (4,419 of 4,419) | make perf-adaptive |
 | Every port idle, packets nonminimal | at most 2 % | 0.00 % (0 of 4,001) | make perf-adaptive |
-| Free list, tile arbiter and credit counter proofs | proved at small sizes | 6 of 6 proved unbounded (the tile switch and lanes at TILE_DIM 2 with 2-bit ages), covers reached | make formal |
+| Free list, tile arbiter and credit counter proofs | proved at small sizes | 8 of 8 proved unbounded (the three tile switch proofs and the lanes at TILE_DIM 2 with 2-bit ages), covers reached, on the RTL of this release | make formal |
 
 On the RTL of this release the same tests at TILE_DIM 2 (4 ports, seed 1,
 `bash dv/tb/run.sh 2 TEST 1` with TEST one of perf-latency, perf-uniform,
@@ -113,7 +113,7 @@ Every item below is open.
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8, so there only slang reads the whole top (the Verification document, section 8). |
 | Order check skips moved packets | The scoreboard cannot tell a packet moved to its alternate from one routed Valiant at its head, so the order of a pair in which either packet leaves on a Valiant-only route is not checked. Ordered packets are always checked (the Interface Specification, section 10). |
 | Age arbiter wait bound is 2 (N - 1) grants | A requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds only once the waiting age has saturated (the Microarchitecture document, section 10.1). |
-| Tile wait bound only at TILE_DIM 2 and only while eligible | The switch and lane bounds are proved at TILE_DIM 2 with 2-bit ages and are only simulated at 4 and 8. The switch bound holds while the head stays eligible: a head whose column room reaches its length only in the cycle another pick starts can be passed at every start, so a long packet behind a stream of short ones on one output and class has no proved bound (the Microarchitecture document, section 10.3). |
+| Tile wait bounds proved at TILE_DIM 2 only | The claim rule of the tile switch, the claimant wait SWITCH_WAIT and the lane bounds are proved at TILE_DIM 2 with 2-bit ages and only simulated at 4 and 8. The proof counts the claimant wait in starts of other packets, and its bound in cycles is checked by a_switch_wait in simulation (the Microarchitecture document, sections 3.7 and 10.3). |
 | One mutant waived | M24 would need the route pipeline and mr_ibuf in one proof (the Verification document, section 6). |
 | Unordered packets behind held ordered packets | Eight ordered packets held across a bank swap fill the window of their input VC, and later packets of that VC wait as long as out_ready holds the old output. top2-hold-window shows the wait (the Design Review, section 3, O3). |
 | Order across a change of path beyond the core | Packets of one flow that arrive on different inputs after an upstream path change cannot be ordered by the core, so software or the endpoints must let the old path drain first (the Interface Specification, section 5.4, and the Design Review, section 3, O4). |
