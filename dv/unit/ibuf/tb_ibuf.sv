@@ -181,6 +181,13 @@ module tb_ibuf;
   int rr_pulse_q         [          $];
   int rr_reads;
 
+  // VC turn of each row buffer: packets granted and not yet sent, and the
+  // VC and grant cycle of the packet sent last
+  int rb_granted         [   NUM_BUFS] [      $];
+  int rb_last_vc         [   NUM_BUFS];
+  int rb_last_gnt        [   NUM_BUFS];
+  int cov_turn;
+
   // scoreboard
   int key_q              [   NUM_KEYS] [      $];
   int bus_id;
@@ -416,7 +423,12 @@ module tb_ibuf;
       tag_busy[t] = 1'b0;
       tag_id[t]   = -1;
     end
-    for (int b = 0; b < NUM_BUFS; b++) rb_count[b] = 0;
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      rb_count[b]    = 0;
+      rb_granted[b].delete();
+      rb_last_vc[b]  = -1;
+      rb_last_gnt[b] = 0;
+    end
     for (int c = 0; c < TILE_DIM; c++) begin
       deny_q[c].delete();
       deny_at[c].delete();
@@ -615,6 +627,48 @@ module tb_ibuf;
     if (cyc - p_route_cyc[id] > lat_rr_max) lat_rr_max = cyc - p_route_cyc[id];
   endtask
 
+  // Each row buffer serves the input VCs in turn, so after a packet of one
+  // VC the next packet on its row buffer comes from another VC whenever one
+  // holds a granted packet for it. Only packets granted before the grant of
+  // the previous packet are counted, because those were in the window when
+  // that packet was chosen, and the fast start does not move the turn.
+  task automatic check_turn(input int id);
+    int rb;
+    bit waited;
+    rb = buf_of(p_port[id], p_ovc[id]);
+    foreach (rb_granted[rb][k]) begin
+      if (rb_granted[rb][k] == id) begin
+        rb_granted[rb].delete(k);
+        break;
+      end
+    end
+
+    waited = 1'b0;
+    foreach (rb_granted[rb][k]) begin
+      int other;
+      other = rb_granted[rb][k];
+      if (rb_last_vc[rb] >= 0 && p_vc[other] != rb_last_vc[rb]
+          && p_gnt_cyc[other] < rb_last_gnt[rb]) begin
+        waited = 1'b1;
+        if (p_vc[id] == rb_last_vc[rb])
+          $fatal(
+              1,
+              "tb_ibuf: cycle %0d packet %0d of VC %0d follows its VC on row buffer %0d before packet %0d of VC %0d",
+              cyc,
+              id,
+              p_vc[id],
+              rb,
+              other,
+              p_vc[other]
+          );
+      end
+    end
+    if (waited) cov_turn++;
+
+    rb_last_vc[rb]  = p_vc[id];
+    rb_last_gnt[rb] = p_gnt_cyc[id];
+  endtask
+
   task automatic take_flit(input mr_fab_flit_t flit, input logic [TILE_BITS-1:0] col);
     int id;
     int k;
@@ -648,6 +702,8 @@ module tb_ibuf;
           $fatal(1, "tb_ibuf: packet %0d overtakes an older packet of its VC and target", id);
         void'(key_q[key].pop_front());
       end
+
+      check_turn(id);
 
       // The packet aged at least from the start of its age to its grant, and
       // never before its request became the first unanswered one of its target.
@@ -1132,6 +1188,7 @@ module tb_ibuf;
               p_gepoch[id] = grant.epoch;
               p_gnt_cyc[id] = cyc + 1;
               tag_busy[p_tag[id]] = 1'b0;
+              if (!grant.drop) rb_granted[buf_of(p_port[id], p_ovc[id])].push_back(id);
               answer(id, cyc + 1);
               if (grant.drop) begin
                 ev_expect[EV_DROP_DOWN][p_vc[id]]++;
@@ -1978,6 +2035,7 @@ module tb_ibuf;
     cov_cut_first       = 0;
     cov_drop_trunc      = 0;
     cov_head_cut        = 0;
+    cov_turn            = 0;
     lat_ct_count        = 0;
     lat_ct_max          = 0;
     first_flit_en       = 1'b0;
@@ -2052,11 +2110,12 @@ module tb_ibuf;
         cov_cut_hold, cov_cut_ram, cov_cut_wait, cov_cut_first);
     $display("tb_ibuf: coverage: truncated drops %0d, truncation after the head alone %0d",
              cov_drop_trunc, cov_head_cut);
+    $display("tb_ibuf: coverage: row buffer turns taken while another VC waited %0d", cov_turn);
     if (cov_fill == 0 || cov_fast == 0 || cov_queue_full == 0 || cov_two == 0
         || cov_gdrop == 0 || cov_rdrop == 0 || cov_slot_full == 0 || cov_early == 0
         || cov_form_tail == 0 || cov_form_extra == 0 || cov_reuse == 0 || cov_jump == 0
         || cov_link_hold == 0 || cov_cut_hold == 0 || cov_cut_ram == 0 || cov_cut_wait == 0
-        || cov_drop_trunc == 0 || cov_head_cut == 0)
+        || cov_drop_trunc == 0 || cov_head_cut == 0 || cov_turn == 0)
       $fatal(1, "tb_ibuf: a coverage point was never hit");
     $display(
         "tb_ibuf: coverage: cancels at the timeout %0d, kept %0d, crossing a grant %0d, behind a request without alternate %0d",
