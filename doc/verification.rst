@@ -89,6 +89,15 @@ Throughout unit-ibuf, the move_nonmin pulses up to cycle s + NUM_ENTRIES + 1
 must be at least as many as the denials whose move waits from cycle s or
 earlier.
 
+unit-ibuf also checks the turn of each row buffer across input VCs (the
+Microarchitecture document, section 3.4). When two packets in a row on one
+row buffer come from the same input VC, no packet of another input VC may
+still wait for that row buffer with a grant that arrived before the grant of
+the first of the two. A grant in the same cycle is not counted, because the
+first packet may then have taken the fast start, which does not move the
+turn. The run fails unless at least one head was sent while such a packet
+waited (6,670 heads at TILE_DIM 2 with seed 1).
+
 The claim of the tile switch cannot be seen at the ports of mr_tile. In the
 other phases of unit-tile the model therefore leaves out each start rule
 that a claim could change while a head that has waited at the front without
@@ -804,8 +813,8 @@ of the Microarchitecture document.
 In the ``.ci/run`` of this release the whole table of 41 rows gave 38
 killed, 2 proved equivalent (M12 and M34) and 1 waived (M24) in 684 s, and
 no row took longer than 317 s. In the run before the window was rebuilt the
-42 rows gave 39 killed, 2 proved equivalent and 1 waived in 2,990 s. No row
-has yet been drawn on the lines of the rebuilt window.
+42 rows gave 39 killed, 2 proved equivalent and 1 waived in 2,990 s. The
+rows of the third draw (M45 to M56) were not in the table at that run.
 
 The new rows of the second draw and the rows that had survived before it
 were first run one at a time with ``scripts/mutant_run.sh``, on the RTL of
@@ -838,6 +847,85 @@ M42    mr_tile_slot    unit-tile         Killed
 M43    mr_ibuf_window  unit-ibuf         Killed
 M44    mr_ibuf_window  unit-ibuf         Killed
 =====  ==============  ================  ==============================================
+
+The third draw, and the older rows whose lines moved when the claims of the
+tile switch, the alternate rule and the rebuilt window were merged, were run
+one at a time with ``scripts/mutant_run.sh`` on the RTL of this integration.
+The machine was shared with the full-size build and two layouts. Before the
+runs the line of every row in the table was compared with its file, and
+each still reads as the table gives it. M27 and M28 still point at the reset
+of sel_valid_q and at the routable flag of the first stage of mr_adapt. The
+outcomes are listed in the following table. The time is that of the outcome
+line, which includes the build of the unit testbench.
+
+=====  ====================  =============  ============================================  ======
+Row    Unit                  Test or proof  Outcome                                       Time
+=====  ====================  =============  ============================================  ======
+M45    mr_tile_switch        unit-tile      Killed, a_claim_waiting (a claim held by a    108 s
+                                            buffer with no waiting head)
+M46    mr_tile_switch        unit-tile      Killed, a lone eligible head did not reach    107 s
+                                            its channel in one cycle
+M47    mr_tile_switch        unit-tile      Killed, a_claim_one (two claims of one        133 s
+                                            class)
+M48    mr_adapt              unit-rx        Killed, a head without its expected           61 s
+                                            alternate
+M49    mr_adapt              unit-rx        Killed, as M48                                55 s
+M50    mr_adapt              unit-rx        Killed, as M48                                50 s
+M51    mr_ibuf_window_send   unit-ibuf      Survived the earlier testbench (274 s).       100 s
+                                            Killed by the row buffer turn check
+M52    mr_ibuf_window_count  unit-ibuf      Killed, a_rank_exact                          101 s
+M53    mr_ibuf_window        eqy            Survived unit-ibuf (234 s). Not proved        900 s
+M54    mr_ibuf_window_count  unit-ibuf      Killed, a_age_held_behind                     117 s
+M55    mr_ibuf_window_send   unit-ibuf      Killed, a_two_consecutive in the denial       151 s
+                                            phase
+M56    mr_ibuf_window        unit-ibuf      Killed, a_cancel_after_timeout                92 s
+M01    mr_ibuf_window        unit-ibuf      Killed, a_count_exact                         121 s
+M03    mr_ibuf_window        unit-ibuf      Killed, the zero-load phase did not drain in  118 s
+                                            200 cycles
+M44    mr_ibuf_window        unit-ibuf      Killed, a packet waited 77 cycles without a   145 s
+                                            cancel
+M06    mr_tile_switch        unit-tile      Killed, a_switch_turn                         103 s
+M08    mr_tile_switch        unit-tile      Killed, as M46                                102 s
+M07    mr_tile_slots         unit-tile      Killed, a grant return VC arbiter moves for   112 s
+                                            a grant that is not taken
+M41    mr_tile_slots         unit-tile      Killed, a lane not valid while it holds a     104 s
+                                            request
+M27    mr_adapt              unit-rx        Killed, a route result without a request      54 s
+M28    mr_adapt              unit-rx        Killed, a routable head is dropped            54 s
+=====  ====================  =============  ============================================  ======
+
+M51 keeps the VC turn of the row buffer whose packet leaves and moves the
+turn of every other row buffer, so one input VC can send twice in a row on a
+row buffer while another input VC waits with a grant. The earlier
+testbench had no check of the turn, and the turn check of section 1.2 was
+added to unit-ibuf for this row. It fails on M51 at cycle 611. With the check,
+unit-ibuf passed on the unchanged RTL at seed 1 in 246 s. The first run of
+M51 and the runs of M52 and M53 used the earlier testbench, and the other
+unit-ibuf rows used the testbench with the check.
+
+M53 sets gnt_drop_q when a packet enters the window. Every read of the
+register is qualified by granted_q, which is cleared in the same cycle and
+is set only together with a new gnt_drop_q, so the fault cannot change
+behaviour. It survived unit-ibuf in 234 s, but no proof by eqy was obtained.
+A first attempt with the settings of the M12 proof (one group, induction to
+depth 4) was stopped after 5 minutes. Induction cannot succeed there,
+because the stale bit of an entry without a grant can stay unread for any
+number of cycles. An attempt without the single group was killed while it
+partitioned the design, with under 4 GB of memory free on the machine.
+PDR on the single group (``formal/mutants/M53.eqy``) did not finish within
+a limit of 900 s, most of which went to building its model. The row
+therefore stays unaccounted for, and the mutants entry fails on it.
+
+M55 lets the entry sent last go first again. It was caught by the checker
+of two-tag grant messages in the denial phase, and the link between that
+assertion and the fault was not traced. unit-ibuf has no direct check of the
+round-robin order across row buffers.
+
+The following were not run on this RTL:
+
+- the mutant check as a whole (the mutants entry) and the rows of the table
+  that are not listed above,
+- unit-ibuf with the turn check at seeds 2 and 3.
 
 7 Formal proofs
 ===============
