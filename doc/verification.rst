@@ -107,6 +107,14 @@ requester of the largest age may be picked, a claimant with room requests
 at the saturated age, and a pick without room claims its class from the
 next cycle. A pick that has no room in the cycle it is due to start claims
 its class in that cycle, so no other head of the class is eligible then.
+That section leaves three points open, and the model keeps both outcomes of
+each. They are whether a head that starts is a requester of the pick in the
+same cycle, whether a claimant that starts as the only eligible head frees
+its class for that pick, and whether a pick without room claims its class
+in the cycle after it was made while the output is busy. The bound of
+NUM_BUFS - 1 starts for a saturated head counts only heads that are
+eligible in every remaining state. The model checks every phase, the long
+phases included.
 
 unit-ibuf also checks the turn of each row buffer across input VCs (the
 Microarchitecture document, section 3.4). When two packets in a row on one
@@ -116,16 +124,6 @@ the first of the two. A grant in the same cycle is not counted, because the
 first packet may then have taken the fast start, which does not move the
 turn. The run fails unless at least one head was sent while such a packet
 waited (6,670 heads at TILE_DIM 2 with seed 1).
-
-
-That section leaves three points open, and the model keeps both outcomes of
-each. They are whether a head that starts is a requester of the pick in the
-same cycle, whether a claimant that starts as the only eligible head frees
-its class for that pick, and whether a pick without room claims its class
-in the cycle after it was made while the output is busy. The bound of
-NUM_BUFS - 1 starts for a saturated head counts only heads that are
-eligible in every remaining state. The model checks every phase, the long
-phases included.
 
 The new phases were first run on the RTL without the claim rule and without
 the round-robin read, unit-tile at TILE_DIM 2 and 4 and unit-ibuf at
