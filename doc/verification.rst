@@ -874,7 +874,8 @@ M50    mr_adapt              unit-rx        Killed, as M48                      
 M51    mr_ibuf_window_send   unit-ibuf      Survived the earlier testbench (274 s).       100 s
                                             Killed by the row buffer turn check
 M52    mr_ibuf_window_count  unit-ibuf      Killed, a_rank_exact                          101 s
-M53    mr_ibuf_window        eqy            Survived unit-ibuf (234 s). Not proved        900 s
+M53    mr_ibuf_window        unit-ibuf      Survived the earlier checker (234 s).         103 s
+                                            Killed by a_drop_granted
 M54    mr_ibuf_window_count  unit-ibuf      Killed, a_age_held_behind                     117 s
 M55    mr_ibuf_window_send   unit-ibuf      Killed, a_two_consecutive in the denial       151 s
                                             phase
@@ -905,16 +906,16 @@ unit-ibuf rows used the testbench with the check.
 
 M53 sets gnt_drop_q when a packet enters the window. Every read of the
 register is qualified by granted_q, which is cleared in the same cycle and
-is set only together with a new gnt_drop_q, so the fault cannot change
-behaviour. It survived unit-ibuf in 234 s, but no proof by eqy was obtained.
-A first attempt with the settings of the M12 proof (one group, induction to
-depth 4) was stopped after 5 minutes. Induction cannot succeed there,
-because the stale bit of an entry without a grant can stay unread for any
-number of cycles. An attempt without the single group was killed while it
-partitioned the design, with under 4 GB of memory free on the machine.
-PDR on the single group (``formal/mutants/M53.eqy``) did not finish within
-a limit of 900 s, most of which went to building its model. The row
-therefore stays unaccounted for, and the mutants entry fails on it.
+is set only together with a new gnt_drop_q, so the fault does not change
+the ports of the window. It survived unit-ibuf in 234 s. An equivalence
+proof by eqy was tried three times and did not finish (induction cannot
+close, because a stale bit of an entry without a grant can stay unread for
+any number of cycles, and partitioning the flattened window ran out of
+memory). The window checker now asserts that a drop mark is held only with
+a grant (a_drop_granted), an invariant of the unchanged RTL, because both
+registers are cleared together when a packet enters and set together by its
+grant. unit-ibuf passed with it on the unchanged RTL at seed 1, and it
+fails on M53 in the first cycle after an entry.
 
 M55 lets the entry sent last go first again. It was caught by the checker
 of two-tag grant messages in the denial phase, and the link between that

@@ -130,6 +130,11 @@ module mr_ibuf_window_chk
   assert property (@(posedge clk) disable iff (!rst_n) (req_win & entry_moving) == '0)
   else $error("%m: request before the move to the alternate");
 
+  // Drop mark only with a grant
+  a_drop_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) (entry_gnt_drop & ~entry_granted) == '0)
+  else $error("%m: drop mark on entries without a grant %b", entry_gnt_drop & ~entry_granted);
+
   for (genvar c = 0; c < TILE_DIM; c++) begin : g_col
     a_answer_column :
     assert property (@(posedge clk) disable iff (!rst_n) gnt_valid[c] |-> (port_col(
