@@ -284,7 +284,8 @@ writes its figures. ``scripts/pnr_report.sh`` then reads the reports of
 every unit in the make pnr list, prints the table of results and fails a
 unit on any of the following:
 
-- no result, or a result older than an RTL, model, flow or SDC source,
+- no result, or no source manifest, or a manifest that no longer matches
+  the files of the repository,
 - a missing report or figure,
 - a net with two or more connections that is not routed,
 - a DRC violation in the report or the last count of the detailed router,
@@ -292,8 +293,38 @@ unit on any of the following:
 - a negative setup or hold slack at WC or BC.
 
 ``make pnr`` fails when any unit of the list fails, also when PNR_UNITS runs
-only some of them. The results of earlier runs therefore count only while
-their sources are unchanged.
+only some of them.
+
+A result stands for the files its synthesis read, and it is judged by their
+content. Before the flow of a unit starts, ``scripts/pnr.sh`` elaborates the
+unit with slang, with the defines and file list that the flow gives Yosys,
+and keeps the files of its own hierarchy (``--depfile-trim``). To these are
+added the file lists of ``rtl/`` that the flow expands, the macro models of
+``syn/models``, ``syn/config.mk``, ``syn/pnr.mk``, ``syn/mr_unit.sdc``,
+``syn/pnr_check.tcl`` and the unit's own settings file if it has one. Their
+sha256 sums are written with paths from the repository root, and once the
+check has run and every sum still holds, the list is kept beside the check
+log as ``build/pnr/UNIT.VARIANT.manifest``. ``scripts/pnr_report.sh`` runs
+``sha256sum -c --strict`` on it from the root of the repository it is
+called in, and fails the unit on a missing or empty manifest, on a line
+that is not a sum of a repository file, or on a file that is missing or
+differs. A change to one unit therefore leaves the results of the other
+units standing, while a change to ``rtl/mr_pkg.sv``, a file list or a
+shared flow file voids them all.
+
+A setting for one unit alone is written in ``syn/pnr/UNIT.mk``, which
+includes ``syn/pnr.mk`` and is then used as the flow config of that unit.
+A unit whose settings file is not in its manifest fails. The settings of
+mr_route were written before the manifest and remain in ``syn/pnr.mk``.
+
+The results of another copy of the repository are judged with
+``PNR_RESULTS=DIR[:DIR...] scripts/pnr_report.sh``, which takes each unit
+from the first directory that holds a result for it. They count when their
+manifests match the files of the repository the report runs in.
+``scripts/pnr.sh --manifest UNIT...`` writes the manifest of a finished
+result that was laid out before manifests were written. It hashes the files
+on disk, so it refuses a unit when a listed file is newer than the first
+flow log of that unit.
 
 2.3 Netlist tests
 -----------------

@@ -2,6 +2,8 @@
 # ============================================================================
 # pnr.sh : unit placement and routing on ASAP7 at 425 MHz
 # ============================================================================
+# usage: scripts/pnr.sh [UNIT...]
+#        scripts/pnr.sh --manifest [UNIT...]
 
 set -uo pipefail
 cd "$(dirname "$0")/.."
@@ -10,10 +12,16 @@ cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 
 out=build/pnr
-flow=(make -f "${FLOW_HOME:-}/Makefile" DESIGN_CONFIG=syn/pnr.mk)
+root=$(pwd -P)
 mkdir -p "$out"
 status=0
 start_all=$SECONDS
+
+record_only=0
+if [[ ${1:-} == --manifest ]]; then
+  record_only=1
+  shift
+fi
 
 units=$(scripts/pnr_report.sh --expand "$@")
 
@@ -24,7 +32,7 @@ units=$(scripts/pnr_report.sh --expand "$@")
   echo "FAIL  pnr  FLOW_HOME does not hold the OpenROAD flow"
   exit 1
 }
-for tool in yosys openroad klayout; do
+for tool in yosys openroad klayout slang sha256sum; do
   command -v "$tool" >/dev/null || {
     echo "FAIL  pnr  $tool is not on PATH"
     exit 1
@@ -32,20 +40,130 @@ for tool in yosys openroad klayout; do
 done
 
 # ----------------------------------------------------------------------------
+# Flow config of a unit
+# ----------------------------------------------------------------------------
+# Settings for a single unit go in syn/pnr/UNIT.mk, which includes syn/pnr.mk.
+# syn/pnr.mk is in the manifest of every unit, so a change there voids every
+# result.
+config() {
+  local unit=$1
+  if [[ -f syn/pnr/$unit.mk ]]; then
+    echo "syn/pnr/$unit.mk"
+  else
+    echo syn/pnr.mk
+  fi
+}
+
+# ----------------------------------------------------------------------------
+# Source manifest
+# ----------------------------------------------------------------------------
+# sha256 sums of every repository file that the synthesis of one unit reads,
+# by path from the repository root. slang elaborates the unit with the
+# defines and file list of the flow and keeps only the files its hierarchy
+# uses.
+file_lists() {
+  local entry
+  echo "$1"
+  for entry in $(sed -e 's://.*::' "$1" | grep -o '[^[:space:]]*\.f'); do
+    file_lists "$entry"
+  done
+}
+
+manifest() {
+  local unit=$1 variant=$2 size=() vars defines files deps
+  [[ $variant == base ]] || size=(PNR_TILE_DIM=${variant#td})
+
+  vars=$(make -s --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$(config "$unit")" UNIT="$unit" "${size[@]}" \
+    print-VERILOG_DEFINES print-VERILOG_FILES) || return 1
+  defines=$(sed -n 's/^VERILOG_DEFINES: //p' <<<"$vars")
+  files=$(sed -n 's/^VERILOG_FILES: //p' <<<"$vars")
+  [[ -n $files ]] || return 1
+
+  deps=$(mktemp)
+  # shellcheck disable=SC2086
+  if ! slang -q --top "$unit" $defines $files --allow-toplevel-iface-ports \
+    --Mall "$deps" --depfile-trim >/dev/null; then
+    rm -f "$deps"
+    return 1
+  fi
+
+  {
+    cat "$deps"
+    file_lists rtl/mr_rtl.f
+    ls syn/models/*.sv
+    echo syn/config.mk syn/pnr.mk syn/mr_unit.sdc syn/pnr_check.tcl | tr ' ' '\n'
+    [[ ! -f syn/pnr/$unit.mk ]] || echo "syn/pnr/$unit.mk"
+  } | sed "s:^$root/::" | sort -u >"$deps.list"
+  rm -f "$deps"
+
+  # every file inside this repository
+  if grep -q -e '^/' -e '\.\./' "$deps.list"; then
+    rm -f "$deps.list"
+    return 1
+  fi
+  xargs sha256sum -- <"$deps.list"
+  local rc=$?
+  rm -f "$deps.list"
+  return $rc
+}
+
+# ----------------------------------------------------------------------------
+# Manifest of a finished result
+# ----------------------------------------------------------------------------
+# Only for results made in this copy from the files now on disk, so a file
+# changed after the unit's first flow log refuses the manifest.
+if ((record_only)); then
+  while read -r -u 3 unit variant; do
+    check_log=$out/$unit.$variant.check.log
+    first_log=$(ls -tr "$out/logs/asap7/$unit/$variant"/*.log 2>/dev/null | head -n 1)
+    if [[ ! -f $check_log || -z $first_log ]]; then
+      echo "FAIL  $unit/$variant  no result to record"
+      status=1
+      continue
+    fi
+    if ! manifest "$unit" "$variant" >"$out/$unit.$variant.manifest.new"; then
+      echo "FAIL  $unit/$variant  sources could not be listed"
+      rm -f "$out/$unit.$variant.manifest.new"
+      status=1
+      continue
+    fi
+    newer=$(find $(awk '{ print $2 }' "$out/$unit.$variant.manifest.new") -newer "$first_log" | head -n 1)
+    if [[ -n $newer ]]; then
+      echo "FAIL  $unit/$variant  $newer changed after the run started"
+      rm -f "$out/$unit.$variant.manifest.new"
+      status=1
+      continue
+    fi
+    mv "$out/$unit.$variant.manifest.new" "$out/$unit.$variant.manifest"
+    echo "ok    $unit/$variant  manifest of $(wc -l <"$out/$unit.$variant.manifest") files"
+  done 3<<<"$units"
+  exit $status
+fi
+
+# ----------------------------------------------------------------------------
 # Units
 # ----------------------------------------------------------------------------
 while read -r -u 3 unit variant; do
   size=()
   [[ $variant == base ]] || size=(PNR_TILE_DIM=${variant#td})
+  flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$(config "$unit")" UNIT="$unit" "${size[@]}")
 
   log=$out/$unit.$variant.flow.log
   check_log=$out/$unit.$variant.check.log
-  rm -f "$check_log" "$out/$unit.$variant.time"
+  sources=$out/$unit.$variant.manifest.new
+  rm -f "$check_log" "$out/$unit.$variant.manifest" "$out/$unit.$variant.time"
   start=$SECONDS
 
+  # sources at the start
+  if ! manifest "$unit" "$variant" >"$sources"; then
+    echo "FAIL  $unit/$variant  sources could not be listed"
+    status=1
+    continue
+  fi
+
   # flow
-  "${flow[@]}" UNIT="$unit" "${size[@]}" clean_all >/dev/null 2>&1
-  if ! "${flow[@]}" UNIT="$unit" "${size[@]}" finish >"$log" 2>&1; then
+  "${flow[@]}" clean_all >/dev/null 2>&1
+  if ! "${flow[@]}" finish >"$log" 2>&1; then
     echo "FAIL  $unit/$variant  flow stopped after $(((SECONDS - start) / 60)) min ($log)"
     grep -E -m 5 '\[ERROR|^Error|error:' "$log" | sed 's/^/      /'
     status=1
@@ -54,12 +172,19 @@ while read -r -u 3 unit variant; do
   echo $((SECONDS - start)) >"$out/$unit.$variant.time"
 
   # checks on the routed design
-  if ! "${flow[@]}" UNIT="$unit" "${size[@]}" RUN_SCRIPT=syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check \
-    run >"$check_log" 2>&1; then
+  if ! "${flow[@]}" RUN_SCRIPT=syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check run >"$check_log" 2>&1; then
     echo "FAIL  $unit/$variant  check stopped ($check_log)"
     status=1
     continue
   fi
+
+  # sources unchanged through the run
+  if ! sha256sum -c --quiet --strict "$sources" >/dev/null 2>&1; then
+    echo "FAIL  $unit/$variant  sources changed during the run"
+    status=1
+    continue
+  fi
+  mv "$sources" "$out/$unit.$variant.manifest"
   echo "ran   $unit/$variant  in $(((SECONDS - start) / 60)) min"
 done 3<<<"$units"
 

@@ -2,13 +2,15 @@
 # ============================================================================
 # pnr_report.sh : routed results of every make pnr unit
 # ============================================================================
-# usage: scripts/pnr_report.sh [UNIT...]
+# usage: [PNR_RESULTS=DIR[:DIR...]] scripts/pnr_report.sh [UNIT...]
 #        scripts/pnr_report.sh --expand [UNIT...]
 
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
-out=build/pnr
+# A unit's result is taken from the first directory that holds one, so
+# results made in another copy of the repository can be judged here.
+IFS=: read -r -a result_dirs <<<"${PNR_RESULTS:-build/pnr}"
 
 # ----------------------------------------------------------------------------
 # Units and sizes
@@ -46,10 +48,6 @@ fi
 
 (($# > 0)) || set -- "${all_units[@]}"
 
-# A result older than any source of the flow no longer stands for the design.
-# The checkers in rtl/chk are not synthesized and are left out.
-sources=(rtl/*.sv rtl/*.f rtl/if rtl/mem syn/models syn/config.mk syn/pnr.mk syn/mr_unit.sdc syn/pnr_check.tcl)
-
 # ----------------------------------------------------------------------------
 # Table
 # ----------------------------------------------------------------------------
@@ -60,7 +58,15 @@ printf "$format" "" unit size cells "area um2" util unrouted drc \
 passed=0
 failed=0
 while read -r unit variant; do
+  out=${result_dirs[0]}
+  for dir in "${result_dirs[@]}"; do
+    if [[ -f $dir/$unit.$variant.check.log ]]; then
+      out=$dir
+      break
+    fi
+  done
   check_log=$out/$unit.$variant.check.log
+  manifest=$out/$unit.$variant.manifest
   reports=$out/reports/asap7/$unit/$variant
   logs=$out/logs/asap7/$unit/$variant
   size=full
@@ -72,8 +78,19 @@ while read -r unit variant; do
   if [[ ! -f $check_log ]]; then
     problems+=("no result")
   else
-    newer=$(find "${sources[@]}" -type f -newer "$check_log" -print -quit)
-    [[ -z $newer ]] || problems+=("older than $newer")
+    # sources, by content
+    if [[ ! -s $manifest ]]; then
+      problems+=("no source manifest")
+    elif grep -q -v -E '^[0-9a-f]{64}  [^/]' "$manifest" || grep -q '\.\./' "$manifest"; then
+      problems+=("manifest has a line that is not a sum of a repository file")
+    elif ! sums=$(sha256sum -c --strict "$manifest" 2>&1); then
+      changed=$(sed -n 's/: FAILED.*//p' <<<"$sums" | paste -s -d ' ')
+      problems+=("sources differ: ${changed:-sha256sum failed}")
+    fi
+    unit_config=syn/pnr/$unit.mk
+    if [[ -f $unit_config && -s $manifest ]] && ! grep -q "  $unit_config\$" "$manifest"; then
+      problems+=("made without $unit_config")
+    fi
     grep -qx 'pnr section end' "$check_log" || problems+=("check report ends early")
 
     # figures
