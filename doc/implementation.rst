@@ -373,6 +373,10 @@ Command                                    Action
 ``make pnr PNR_UNITS="mr_tx mr_ibuf"``     The units given, then the report and verdict of the whole
                                            list
 ``scripts/pnr_report.sh [UNIT...]``        Table and verdict from the reports on disk
+``PNR_RESULTS=DIR scripts/pnr_report.sh``  Table and verdict from the results in DIR, a list of
+                                           directories separated by colons, judged against the files
+                                           of this copy
+``scripts/pnr.sh --manifest UNIT...``      Source manifest of a result laid out without one
 ``make pnr-top``                           mr_top synthesis at TILE_DIM 2 and both netlist tests
 =========================================  ===========================================================
 
