@@ -12,7 +12,7 @@ export TMPDIR=/tmp
 
 dim=2
 out=build/pnr/top_td$dim
-flow=(make -f "${FLOW_HOME:-}/Makefile" DESIGN_CONFIG=syn/pnr.mk UNIT=mr_top PNR_TILE_DIM=$dim)
+flow=(make -f "${FLOW_HOME:-}/Makefile" DESIGN_CONFIG=syn/pnr/mr_top.mk UNIT=mr_top PNR_TILE_DIM=$dim)
 netlist=build/pnr/results/asap7/mr_top/td$dim/1_2_yosys.v
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 steps=("$@")

@@ -1,0 +1,15 @@
+# ============================================================================
+# mr_top.mk : synthesis settings of mr_top for the netlist tests
+# ============================================================================
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../pnr.mk
+
+# ----------------------------------------------------------------------------
+# Hierarchical synthesis
+# ----------------------------------------------------------------------------
+# Flat, the top at TILE_DIM 2 ran out of memory before ABC. Modules above the
+# keep size are mapped by ABC one at a time, and smaller ones are flattened
+# into their parent. The size lies above one tile slot, so the 32 slots of a
+# tile are mapped as one mr_tile_slots instead of 32 modules.
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 10000
