@@ -383,135 +383,149 @@ Command                                    Action
 2.5 Results
 -----------
 
-The results of the last run of each routed unit are listed in the following
-table. The four units with the clk_send boundary are given as printed by
-``scripts/pnr_report.sh``. mr_adapt and mr_rx were routed with inputs timed
-from the ideal clock and have no result there. Setup slack is taken at WC
-and hold slack at BC unless the column says otherwise. Cells and area count
-logic cells, buffers and macros, without fill, decap and tap cells. Time is
-the wall time of the flow and memory the peak resident memory of its largest
-step, on the shared 8-core machine at a load average of 20 to 35. The runs
-with the clk_send boundary used two threads. They were made on revision
-8b3d4de, and the RTL of these four units has not changed since. The age
-check of section 2.2 covers every RTL source, so their results are out of
-date against the rebuilt window and must be run again to count for make pnr.
+The units were laid out on revision 14d4ccf in two copies of the repository
+with ``PNR_CORES=3``, at most two layouts at a time, on the shared 8-core
+machine at a load average of 5 to 27. Their manifests were written with
+``scripts/pnr.sh --manifest`` after each run (section 2.2). The results are
+listed in the following table as printed by ``scripts/pnr_report.sh`` on
+that revision. Setup slack is taken at WC and hold slack at BC unless the
+column says otherwise. Cells and area count logic cells, buffers and macros,
+without fill, decap and tap cells. Time is the wall time of the flow and
+memory the peak resident memory of its largest step.
 
-================  ====  ============  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
-Unit              Size  SDC           Cells   Area (um2)  Utilization  Unrouted  DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time    Peak
-                                                                       nets           (ps)      (ps)     (ps)      (ps)             memory
-================  ====  ============  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
-mr_vcsel          full  clk_send      957     100.7       46.5 %       0         0    885.1     89.3     1,275.1   48.6     10 min  1.2 GB
-mr_tx             full  clk_send      4,810   607.3       45.6 %       0         0    137.9     41.2     275.7     30.3     37 min  1.9 GB
-mr_ibuf_room      full  clk_send      1,674   206.2       40.7 %       0         0    160.0     84.5     533.1     74.1     19 min  2.6 GB
-mr_ibuf_dispatch  full  clk_send      2,589   357.0       49.5 %       0         0    456.2     30.8     692.0     27.8     47 min  1.7 GB
-mr_adapt          full  ideal inputs  6,365   653.7       43.0 %       0         0    423.6     35.3                        29 min  3.0 GB
-mr_rx             full  ideal inputs  10,472  1,354.4     45.4 %       0         0    313.3     41.7                        34 min  3.9 GB
-================  ====  ============  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
+================  ====  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
+Unit              Size  Cells   Area (um2)  Utilization  Unrouted  DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time    Memory
+                                                         nets           (ps)      (ps)     (ps)      (ps)
+================  ====  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
+mr_route          full  13,953  3,917.4     31.0 %       0         0    334.0     22.4     786.2     30.9     66 min  6.9 GB
+mr_rx             full  9,426   1,267.3     42.9 %       0         0    289.0     43.4     737.4     42.2     39 min  3.8 GB
+mr_tx             full  4,810   607.3       45.6 %       0         0    137.9     41.2     275.7     30.3     11 min  2.3 GB
+mr_vcsel          full  957     100.7       46.5 %       0         0    885.1     89.3     1,275.1   48.6     7 min   1.4 GB
+mr_ibuf_room      full  1,674   206.2       40.7 %       0         0    160.0     84.5     533.1     74.1     10 min  2.8 GB
+mr_ibuf_dispatch  full  2,589   357.0       49.5 %       0         0    456.2     30.8     692.0     27.8     12 min  1.8 GB
+mr_ibuf_free      full  1,022   1,215.6     41.4 %       0         0    1,204.6   20.9     1,403.0   49.6     10 min  1.7 GB
+mr_csr            td2   15,036  2,099.1     42.2 %       0         0    575.5     46.6     720.3     54.7     61 min  5.2 GB
+================  ====  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
 
-mr_ibuf_dispatch (1,719 cells after synthesis) routes with the clk_send
-boundary. Hold repair at the clock tree found 242 endpoints below the 20 ps
-margin, nearly all bits of the flit register behind rd_data, at a worst
-slack of -0.3 ps, and inserted 242 buffers, which is why the unit ends at
-49.5 % utilization. With the ideal input edge the same step had found 356
-failing endpoints and stopped at the buffer limit of the resizer
-(RSZ-0060). The slowest path runs from link_valid to look_slot, through the
-unit with no flop, and the hold path with the least slack is a flop-to-flop
-path of the flit register.
+mr_tx, mr_vcsel, mr_ibuf_room and mr_ibuf_dispatch give the same figures as
+their runs on revision 8b3d4de, whose RTL and flow files are the same for
+these units. mr_route is laid out with the unit settings of section 2.7.
+Its detailed router went from 2,980 violations after the first pass to 276
+after the second and to none. mr_csr at TILE_DIM 2 went from 3,382 to 254
+and to none, and hold repair inserted 636 buffers at 253 endpoints.
 
-mr_vcsel, mr_tx and mr_ibuf_room were routed both with the ideal input edge
-and with clk_send. The change is listed in the following table.
-
-============  ==========================  ==========  ==========  =========  =========  ======  ========
-Unit          Slowest path                Setup WC    Setup WC    Hold BC    Hold BC    Cells   Cells
-                                          ideal (ps)  clk_send    ideal      clk_send   ideal   clk_send
-                                                      (ps)        (ps)       (ps)
-============  ==========================  ==========  ==========  =========  =========  ======  ========
-mr_vcsel      port_id to rtres.route      924.3       885.1       35.9       89.3       1,003   957
-mr_tx         crret.port_up to out.ready  185.5       137.9       39.5       41.2       5,334   4,810
-mr_ibuf_room  refund_flits to room_next   239.1       160.0       42.0       84.5       1,681   1,674
-============  ==========================  ==========  ==========  =========  =========  ======  ========
-
-The slowest path of each of these units starts at an input and lost up to
-the 70 ps of the source latency. Hold repair found no violation in mr_vcsel
-and mr_ibuf_room, and inserted 212 buffers in mr_tx, whose worst hold
-endpoint before repair was the out_cr_vc register (-21.3 ps). The hold
-buffers of the earlier runs were not counted, so the drop in cells is not
-attributed here. For mr_adapt and mr_rx, clk_send lowers the setup slack of
-input paths by up to 70 ps and raises their hold slack, and leaves paths
-from flop to flop and from flop to output as they are.
-
-The routed mr_tx netlist passed ``scripts/pnr_gate.sh`` in 43 cycles. The
-testbench first failed on a port width, because the fabric flit had grown to
-282 bits with the bank bit of the ordered hold, and its width was corrected.
-A copy of the testbench with rst_n held high and the link up from the start
-failed the test, with the credit counters, the event output and the metric
-unknown.
+The routed mr_tx netlist of revision 8b3d4de passed ``scripts/pnr_gate.sh``
+in 43 cycles. The testbench first failed on a port width, because the
+fabric flit had grown to 282 bits with the bank bit of the ordered hold,
+and its width was corrected. A copy of the testbench with rst_n held high
+and the link up from the start failed the test, with the credit counters,
+the event output and the metric unknown. The gate test was not run on the
+layout of this table.
 
 2.6 Top-level netlist
 ---------------------
 
-Synthesis of mr_top at TILE_DIM 2 (``scripts/pnr_top.sh synth``) was run
-with the request window before its rebuild and did not finish. Slang read
-the design in about 4 minutes and 0.8 GB, with a module of its own for every
-instance, so the four windows are synthesized separately. The Yosys of the
-flow ran for 34 minutes to the technology mapping of the coarse netlist,
-before ABC, and was then killed by the out-of-memory killer of the kernel at
-7.95 GB while the machine was shared with other jobs. Neither netlist test
-has been run on a synthesized top. The flow is set up for the rebuilt
-window, which has not been run through it.
+mr_top at TILE_DIM 2 is synthesized hierarchically (``syn/pnr/mr_top.mk``).
+Slang gives every instance a module of its own, and Yosys keeps each module
+above 10,000 gate equivalents as a module and maps it with ABC on its own.
+Smaller modules are flattened into their parent. The limit lies above one
+tile slot, so the 32 slots of a tile are mapped as one mr_tile_slots, as in
+the unit run of mr_tile_slots at TILE_DIM 2, which gave 37,204 cells.
 
-Both tests were tried on stand-ins for the netlist. ``syn/tb_pnr_top.sv``,
-built by Verilator on the RTL at TILE_DIM 2 with the macro models, ran 200
-cycles and reported one error, the expected "flops did not start unknown"
-of a two-state simulator. The register reads, the bank swap, the 16 packets
-and the counter reads passed, but the X checks need Icarus and the netlist.
-In Icarus against a port stub the testbench built and failed every known
-check, as it must on undriven outputs. The netlist variant of
-``dv/tb/build.sh``, given a Yosys netlist of mr_top at TILE_DIM 2 taken
-after process mapping and before technology mapping, verilated in 43
-minutes (2.5 GB) and built in 74 minutes in all (3.2 GB). top2-smoke passed
-on it with seed 1 in 1,538 cycles. Icarus did not finish compiling that
-netlist in 40 minutes (3.5 GB) and was stopped, so the gate-level run of the
-top may take far longer than that of mr_tx.
+Flat synthesis of the top did not finish, also before the request window
+was rebuilt. Slang read the design in about 4 minutes and 0.8 GB, and the
+Yosys of the flow ran for 34 minutes to the technology mapping of the
+coarse netlist before it was killed by the out-of-memory killer of the
+kernel at 7.95 GB. The word-level netlist of revision 14d4ccf after
+reading (255,101 cells, 2,514,700 wire bits) shows where the size lies. The
+four request windows, mr_ibuf_window with its count, pick and send modules,
+hold 46 % of the cells and 30 % of the wire bits. The 128 tile slots hold
+26 % of the cells, and the 16 row buffers and 16 column buffers 29 % of the
+wire bits.
+
+The hierarchical run on revision 14d4ccf is listed in the following table,
+with the time from the start of the Yosys step.
+
+===============================================  ==========  ===========
+Step                                             Time (min)  Memory (GB)
+===============================================  ==========  ===========
+Coarse synthesis of the whole hierarchy          0 to 7      0.5
+Coarse synthesis after the kept modules are set  7 to 14     0.6
+Technology mapping to gates                      14 to 17    3.4
+Flop mapping and clean-up                        17 to 26    3.7
+ABC by module, from mr_col_alloc                 from 26     3.7
+===============================================  ==========  ===========
+
+ABC took about 20 s for each column allocator and column buffer, and it
+reached the first request window after 33 minutes. A first hierarchical run
+had got past the technology mapping with a peak of 3.83 GB after 23 minutes
+when its Yosys was stopped by a SIGTERM from outside the flow. Neither run
+had written a netlist when this section was written, so neither netlist
+test has been run on a synthesized top.
+
+Both tests were tried on stand-ins for the netlist before the window was
+rebuilt. ``syn/tb_pnr_top.sv``, built by Verilator on the RTL at TILE_DIM 2
+with the macro models, ran 200 cycles and reported one error, the expected
+"flops did not start unknown" of a two-state simulator. The register reads,
+the bank swap, the 16 packets and the counter reads passed, but the X checks
+need Icarus and the netlist. The netlist variant of ``dv/tb/build.sh``,
+given a Yosys netlist of mr_top at TILE_DIM 2 taken after process mapping
+and before technology mapping, verilated in 43 minutes (2.5 GB) and built
+in 74 minutes in all (3.2 GB). top2-smoke passed on it with seed 1 in 1,538
+cycles. Icarus did not finish compiling that netlist in 40 minutes
+(3.5 GB), so the gate-level run of the top may take far longer than that
+of mr_tx.
 
 2.7 Units not routed
 --------------------
 
-mr_route was laid out with CORE_UTILIZATION 30 and MACRO_PLACE_HALO 6 6,
+The following units have no result on revision 14d4ccf, so make pnr fails.
+They are listed in the following table.
+
+================  ====  ==================================================
+Unit              Size  State
+================  ====  ==================================================
+mr_cong           full  Pin placement failed, rerun with its own die
+mr_tile_slots     td2   Stopped from outside the flow in detailed routing
+mr_ibuf_store     full  Hold repair stopped at the buffer limit (RSZ-0060)
+mr_ibuf_route     full  Running when this section was written
+mr_col            td2   Running when this section was written
+mr_adapt          full  Not run, its RTL changes in this release
+mr_ibuf_window    full  Not run, its RTL changes in this release
+mr_tile_switch    td2   Not run, its RTL changes in this release
+================  ====  ==================================================
+
+mr_cong hands every output's metric to every input, which gives it 34,051
+ports for about 3,100 um2 of cells at TILE_DIM 8. At 40 % utilization its
+die edge held 3,772 pin positions at the default spacing of two tracks on
+M4 and M5, and place_pins stopped (PPL-0024) after asking for 3,269 um of
+edge. ``syn/pnr/mr_cong.mk`` sets a die of 900 by 900 um, which holds every
+port with a tenth of the positions to spare and leaves the unit at well
+under 1 % utilization. The unit is a wiring unit that would be spread over
+the core in the chip, and laying it out at TILE_DIM 2, as for the units
+whose size grows with TILE_DIM, is the other choice.
+
+mr_tile_slots at TILE_DIM 2 synthesized to 36,316 cells in 2 minutes and
+was placed, routed globally and in its first detailed routing step after
+32 minutes when the processes of the run were stopped with SIGTERM from
+outside the flow. It needs no change and is to be run again.
+
+mr_ibuf_store writes the incoming flit, its sideband and its link straight
+from the input ports into the register file macros, with no flop between.
+Hold repair at the clock tree found 1,596 endpoints below the 20 ps margin,
+nearly all macro write data pins, at a worst slack of -244.2 ps. It inserted
+3,446 buffers, reached the buffer limit of the resizer and stopped with a
+worst slack of -86.4 ps. The input delays count from clk_send at 70 ps,
+while the macro clock pins of this unit lie much later in its tree, and
+the macro hold time is 50 ps. The flow offers no setting for the buffer
+limit, so the unit needs a decision on the RTL (a write register) or on
+the boundary model of macro inputs, which is not changed here.
+
+mr_route is laid out with CORE_UTILIZATION 30 and MACRO_PLACE_HALO 6 6,
 against the 40 of ``syn/pnr.mk`` and the 2 2 of ``syn/config.mk``, because
 at the shared settings the detailed router ended its first pass with 2,806
-violations at 5.2 GB and that run was stopped in its second pass. The unit
-settings are now in ``syn/pnr.mk`` with this reason. Global routing had no
-overflow and used 7.6 % of the routing resources, so the violations are
-those of pin access around the eight group table macros. A first run at
-these settings was killed by the out-of-memory killer at 6.5 GB in its first
-detailed routing pass. The second ran on the RTL and SDC of the start of
-this release, with inputs timed from the ideal clock, and its result is
-listed in the following table. The router went from 3,045 violations after
-its first pass to 269 after its second and to none. Whether 40 % would also
-converge was not tried to the end.
-
-========  ======  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
-Unit      Cells   Macros  Area (um2)  Utilization  Unrouted  DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time    Memory
-                                                                  (ps)      (ps)     (ps)      (ps)
-========  ======  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
-mr_route  14,604  8       3,968.6     31.4 %       0         0    385.5     20.2     853.7     74.7     99 min  6.8 GB
-========  ======  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
-
-The run used three threads on the shared machine. With inputs timed from
-clk_send its input paths lose up to 70 ps of setup slack, and its worst
-setup path starts at an input (section 1.4), so it has to be run again for
-``scripts/pnr_report.sh``, which also counts it stale against the rebuilt
-window's sources.
-
-The following units have no result, so make pnr fails:
-
-- mr_adapt and mr_rx with clk_send (mr_adapt was stopped in its first
-  detailed routing pass after 31 minutes, with 2,263 violations left),
-- mr_route with clk_send, and mr_cong,
-- mr_ibuf_free, mr_ibuf_route, mr_ibuf_store and mr_ibuf_window,
-- mr_csr, mr_tile_slots, mr_col and mr_tile_switch at TILE_DIM 2,
-- mr_top and its two netlist tests.
+violations at 5.2 GB, the pin access violations of the eight group table
+macros. Whether 40 % would also converge was not tried to the end.
 
 3 Testbench build
 =================
