@@ -404,6 +404,7 @@ mr_vcsel          full  957     100.7       46.5 %       0         0    885.1   
 mr_ibuf_room      full  1,674   206.2       40.7 %       0         0    160.0     84.5     533.1     74.1     10 min  2.8 GB
 mr_ibuf_dispatch  full  2,589   357.0       49.5 %       0         0    456.2     30.8     692.0     27.8     12 min  1.8 GB
 mr_ibuf_free      full  1,022   1,215.6     41.4 %       0         0    1,204.6   20.9     1,403.0   49.6     10 min  1.7 GB
+mr_ibuf_route     full  4,699   2,756.3     41.1 %       0         0    262.4     35.4     590.2     62.8     16 min  3.2 GB
 mr_csr            td2   15,036  2,099.1     42.2 %       0         0    575.5     46.6     720.3     54.7     61 min  5.2 GB
 ================  ====  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
 
@@ -485,10 +486,9 @@ They are listed in the following table.
 ================  ====  ==================================================
 Unit              Size  State
 ================  ====  ==================================================
-mr_cong           full  Pin placement failed, rerun with its own die
-mr_tile_slots     td2   Stopped from outside the flow in detailed routing
+mr_cong           full  Pin placement failed, running again with its own die
+mr_tile_slots     td2   Stopped from outside the flow, running again
 mr_ibuf_store     full  Hold repair stopped at the buffer limit (RSZ-0060)
-mr_ibuf_route     full  Running when this section was written
 mr_col            td2   Running when this section was written
 mr_adapt          full  Not run, its RTL changes in this release
 mr_ibuf_window    full  Not run, its RTL changes in this release
