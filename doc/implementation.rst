@@ -177,6 +177,28 @@ mr_csr          596.0               91.9
 mr_cong         445.4               100.2
 ==============  ==================  =================
 
+The three units whose RTL changed last (mr_adapt with the alternate rule,
+mr_tile_switch with the claims and mr_ibuf with the reworked window and the
+round-robin move reads) were synthesized again on one revision, 36a3fed,
+whose RTL is that of this release, with
+``MAKEFLAGS=NUM_CORES=2 scripts/synth.sh mr_adapt mr_tile_switch mr_ibuf``
+and the SDC of section 1.2, at a load average of 8 to 20. The results are
+listed in the following table. Together with the rows above whose RTL is
+unchanged, every unit of the core has positive setup and hold slack at WC.
+
+==============  =======  ==========  ======  ======  ========  =======  ============================================  ===========  ======
+Unit            Cells    Area (um2)  Flops   Macros  Setup     Hold     Worst setup path                              Time         Memory
+                                                     WC (ps)   WC (ps)                                                             (GB)
+==============  =======  ==========  ======  ======  ========  =======  ============================================  ===========  ======
+mr_adapt        6,069    629.9       208     0       518.0     73.8     cand.valiant_port[1] to cost_valiant_q[22]    34 s         0.30
+mr_tile_switch  393,708  53,362.0    62,096  0       1,039.8   91.9     col_id[0] to g_in[6].g_cls[1].u_buf.mem[22]   22 min 14 s  1.70
+mr_ibuf         123,157  23,117.0    8,726   32      80.4      68.1     rtres.route[44] to u_window.age_q[592]        17 min 16 s  0.83
+==============  =======  ==========  ======  ======  ========  =======  ============================================  ===========  ======
+
+mr_ibuf meets the budget of 30 minutes for its synthesis and has positive
+slack at 425 MHz. Its request window is still over its cell budget, as the
+window counts below show.
+
 After the alternate rule of the Microarchitecture document, section 9.5, was
 added to mr_adapt, ``scripts/synth.sh mr_adapt`` was run on both RTL versions
 in one session with the SDC of section 1.2, without MAKEFLAGS and at a load
