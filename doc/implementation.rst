@@ -378,10 +378,11 @@ Each unit except mr_csr and mr_cong is placed 64 times in the core, and
 mr_tile_slot 32,768 times (512 in each of the 64 tiles). With these
 instance counts, the units of the table come to about 13.0 mm2 of cells and
 macros, of which the slots take 4.0 mm2 and the rest of mr_tile_slots
-1.1 mm2. The macros number 2,560 (the group tables of mr_route, and the
+1.1 mm2. With mr_adapt, mr_tile_switch and mr_ibuf taken at their rows of
+this release the estimate rises to about 13.2 mm2, most of it the 3,363 um2
+that each mr_tile_switch gained. The macros number 2,560 (the group tables of mr_route, and the
 flit, sideband, link, free list, descriptor and wait RAMs of mr_ibuf). This
-is an estimate. It leaves out placement, buffering and wires, and it counts
-mr_ibuf at its final row. Yosys merges the identical row banks of mr_cong
+is an estimate. It leaves out placement, buffering and wires. Yosys merges the identical row banks of mr_cong
 into one bank, so its flop count is that of one column stage and one row
 bank.
 
