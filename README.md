@@ -119,7 +119,7 @@ Every item below is open.
 | Order across a change of path beyond the core | Packets of one flow that arrive on different inputs after an upstream path change cannot be ordered by the core, so software or the endpoints must let the old path drain first (the Interface Specification, section 5.4, and the Design Review, section 3, O4). |
 | Hierarchical block ports | Verilator 5.052 copies some unpacked array ports of a hierarchical block at the wrong word offset without a warning, so mr_col_load stays flat and build.sh stops on the fault (the Implementation document, section 3.2). |
 | Directed tests outside CI | top4-directed and top8-directed run with make test-full, outside CI, as both exceed their time targets because the error log sets their pace (the Verification document, section 2.3). |
-| Layout incomplete | mr_vcsel, mr_tx, mr_ibuf_room and mr_ibuf_dispatch are routed with the current boundary timing, on the RTL before the rebuilt window, and mr_adapt, mr_rx and mr_route (at 30 % utilization) only with inputs timed from the ideal clock. The other units have not been run, and the mr_top netlist flow is set up but its synthesis did not finish, so make pnr does not pass (the Implementation document, sections 2.5 to 2.7). |
+| Layout incomplete | Nine units are routed clean at WC and BC with the current SDC (mr_vcsel, mr_tx, mr_rx, mr_route, mr_csr and four parts of mr_ibuf). mr_ibuf_store stops in hold repair at the buffer limit of the resizer, because its input ports write the RAM macros with no flop between. mr_cong needs a die sized by its 34,051 ports and has not routed, mr_col and mr_tile_slots did not finish, and mr_adapt, mr_tile_switch and mr_ibuf_window have not been laid out on the RTL of this release. The hierarchical synthesis of mr_top passed its old stopping point but did not finish, so neither netlist test has run and make pnr does not pass (the Implementation document, sections 2.5 to 2.7). |
 
 ## Build and test
 
@@ -152,8 +152,9 @@ The make targets are listed in the following table.
 
 ## Reduced radix for make pnr
 
-make pnr lays out every unit from one config (syn/config.mk with syn/pnr.mk)
-and one SDC (syn/mr_unit.sdc). A unit of fewer than 40,000 cells at full size
+make pnr lays out every unit from one config (syn/config.mk with syn/pnr.mk,
+and syn/pnr/UNIT.mk for a unit with settings of its own) and one SDC
+(syn/mr_unit.sdc). A unit of fewer than 40,000 cells at full size
 is taken whole at TILE_DIM 8. The four units that grow with TILE_DIM are
 taken at TILE_DIM 2, which gives 4 ports. mr_ibuf holds the storage of one
 port at every size, so it is taken by parts. The split is given in the
@@ -168,7 +169,10 @@ following table.
 | mr_top | synthesis only, for the netlist tests (`make pnr-top`) | TILE_DIM 2 |
 
 PNR_UNITS selects units (for example `make pnr PNR_UNITS=mr_tx`, or mr_ibuf
-for its six parts).
+for its six parts). Each routed unit keeps a manifest of the sha256 sums of
+the files that its synthesis read, and scripts/pnr_report.sh fails a unit
+whose manifest is missing or no longer matches the repository, so a change
+to one unit leaves the results of the others standing.
 
 ## Documents
 
