@@ -11,8 +11,8 @@ miri-rtr Implementation
 ``make synth`` synthesizes every unit alone at full size (TILE_DIM 8) with
 the stock OpenROAD flow on ASAP7 and times it with OpenSTA at the slow corner
 (WC, RVT) against the 425 MHz clock (2,353 ps). ``scripts/synth.sh`` runs the
-units one after another with the settings of ``syn/config.mk`` and
-``syn/mr_unit.sdc``, and ``scripts/synth.sh UNIT`` runs one of them. The two
+units one after another with the settings of ``syn/synth.mk``, which adds
+the black boxes to ``syn/config.mk``, and ``syn/mr_unit.sdc``, and ``scripts/synth.sh UNIT`` runs one of them. The two
 logic blocks of mr_tile (mr_tile_slots and mr_tile_switch) stand in for the
 tile. Units with interface ports are synthesized as they are, and slang
 turns those ports into plain ports.
@@ -29,7 +29,7 @@ tool sets the port delays of the SDC aside while it is written.
 
 ``scripts/synth.sh`` runs mr_tile_slot ahead of mr_tile_slots in the same
 call, adding it when it is not listed first, and hands the model to the flow
-as BLACKBOX_LIBS. ``syn/config.mk`` reads the model like a macro library and
+as BLACKBOX_LIBS. ``syn/synth.mk`` reads the model like a macro library and
 puts an empty module written from the model in place of
 ``rtl/mr_tile_slot.sv``, because slang passes every localparam of the RTL
 module to the cell and the Liberty cell has none. The synthesis of

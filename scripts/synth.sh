@@ -11,7 +11,7 @@ cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 
 out=build/syn
-flow=(make -f "${FLOW_HOME:-}/Makefile" DESIGN_CONFIG=syn/config.mk)
+flow=(make -f "${FLOW_HOME:-}/Makefile" DESIGN_CONFIG=syn/synth.mk)
 units=("$@")
 ((${#units[@]} > 0)) || units=(mr_rx mr_route mr_adapt mr_vcsel mr_ibuf mr_tile_slot mr_tile_slots mr_tile_switch mr_col mr_tx mr_csr mr_cong)
 mkdir -p "$out/models"
