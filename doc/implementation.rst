@@ -589,6 +589,12 @@ mr_ibuf_route     full  4,699   2,756.3     41.1 %       0         0    262.4   
 mr_csr            td2   15,036  2,099.1     42.2 %       0         0    575.5     46.6     720.3     54.7     61 min  5.2 GB
 ================  ====  ======  ==========  ===========  ========  ===  ========  =======  ========  =======  ======  ======
 
+The RTL and flow files that these nine units read are the same on the
+revision of this release, and ``PNR_RESULTS=... scripts/pnr_report.sh`` on
+that revision passed them against their manifests. The black box settings
+of synthesis were moved from ``syn/config.mk`` to ``syn/synth.mk`` for this,
+because the layout flow does not use them.
+
 mr_tx, mr_vcsel, mr_ibuf_room and mr_ibuf_dispatch give the same figures as
 their runs on revision 8b3d4de, whose RTL and flow files are the same for
 these units. mr_route is laid out with the unit settings of section 2.7.
