@@ -1042,60 +1042,37 @@ alone at 8.
 
 One ``.ci/run`` of the list of section 2.2, in a fresh clone with an empty
 HOME on the development machine and on the RTL of this release (revision
-5574244), ended with 58 passed and 0 failed, with no known failure, in
-26 minutes of wall time and 148 minutes of CPU time. The layout of mr_route
-ran beside it for its first 19 minutes and the synthesis of mr_ibuf
-throughout, on two cores. Only documents and the layout settings of
-mr_route, which no entry reads, changed after it. top2-long-head,
-top2-alt-same and the alternate rule of the reference model came later, and
-with them top2-long-head, top2-alt-same and top2-window-deny fail on that RTL
-(section 2.5).
+5506a92), ended with 60 passed and 0 failed, with no known failure, in
+25 minutes of wall time and 150 minutes of CPU time. The layout of mr_col at
+TILE_DIM 2 ran beside it on three threads. Coverage reached 98.8 % of lines
+and 99.0 % of branches and all 25 cover points, and the mutant check gave
+50 killed, 2 proved equivalent and 1 waived. Only documents and the
+synthesis settings of ``syn/synth.mk`` and ``scripts/synth.sh``, which no
+entry reads, changed after it.
 
-The claims of the tile switch (the Microarchitecture document, section 3.7)
-changed mr_tile_switch, its checker, the unit-tile service rules and the
-tile-switch harness after that run. On that RTL the entries below were run
-one by one on the shared machine, at a load average of 20 to 25, and not as
-a ``.ci/run``. The unit-tile rows were run with the testbench that read the
-claims from inside the switch, before the switch model of section 1.2.
+On the same RTL the tile switch claims, the alternate rule and the
+round-robin move reads were also run outside the list as listed below.
 
 =======================================  ==================================  =========
 Run                                      Result                              Wall time
 =======================================  ==================================  =========
-unit-tile, seed 1                        Pass at TILE_DIM 2 and 4            148 s
 unit-tile, seeds 2 and 3                 Pass, except seed 2 at TILE_DIM 2,
                                          which misses the coverage goal of
                                          cancels after their grant (15 of
                                          20) as it does before the claims
                                          (18 of 20)
-build-td2 and the 46 top2 tests          47 passed, 0 failed                 16 min
-build-td4                                Built                               1,473 s
-top4-random, seed 1                      Pass, 11,203 cycles                 103 s
-top4-hotspot-late, seed 1                Pass, the figures of section 3      129 s
-tile-switch (one task for all three      Undecided at the limit, and then    1,800 s
-properties)                              split into three proofs that pass
-                                         (section 7)
-tile-switch-cover                        Pass                                12 s
-Verilator and slang lint of mr_tile and  Clean at TILE_DIM 2, 4 and 8
-mr_tile_switch, Yosys elaboration of
-mr_tile_switch
+top2-long-head, seeds 2 and 3            Pass (section 2.5)
+top2-alt-same and top2-window-deny,      Pass
+seeds 2 and 3
+top2 perf-latency, perf-uniform,         20 cycles, 0.952, 27 cycles,        3 min
+perf-hotspot and perf-adaptive, seed 1   100.0 % and 0.00 %
+``scripts/formal.sh``                    14 passed, 0 failed                 384 s
 =======================================  ==================================  =========
 
-top2-hotspot-late and top4-hotspot-late gave the waits of the table of
-section 3 exactly. The rows M06 and M08 on mr_tile_switch were run with
-``scripts/mutant_run.sh``, and unit-tile killed them in 121 s and 93 s.
-They were not run again with the switch model.
-
-On the RTL that also holds the alternate rule and the round-robin read of
-moves, the present unit-tile passed every check with seeds 1 to 3 at
-TILE_DIM 2 and 4, and missed one cover count with seed 2 at TILE_DIM 2
-(section 1.2). On a TILE_DIM 2 build of that RTL, top2-long-head with
-seeds 1 to 3, and top2-alt-same, top2-window-deny, top2-hotspot-late,
-top2-random and top2-age-tie with seed 1, passed (section 2.5). The other
-top2 tests were not run on that RTL.
-
-The mutant check as a whole, the coverage entry, ``make lint`` and
-``make elab`` as a whole, the full-size build, the perf targets and the
-synthesis of mr_tile_switch were not run on this RTL.
+With the claims of the tile switch alone, top4-random and top4-hotspot-late
+passed with seed 1 and gave the waits of section 3 exactly, and the old
+single tile-switch proof was undecided at its limit of 1,800 s before it was
+split (section 7).
 
 Before the TILE_DIM 8 and 4 entries moved to ``make test-full``, one
 ``.ci/run`` of the earlier list of 60 entries, in the same conditions, ended
@@ -1109,13 +1086,8 @@ lost and taken from the counters.
 
 The following were not run in this release:
 
-- ``make test-full`` as a whole on the present list,
-- the requirement figures of the README on the RTL with the rebuilt request
-  window, and the full-size build of that RTL,
-- top8-directed on the RTL with the ordered hold, as an entry of
-  ``make test-full`` or by hand, and any other full-size test outside the
-  perf targets,
-- top2-long-head and top2-alt-same with seeds other than those of
-  section 2.5, and top2-window-deny with seeds other than 1, on RTL with the
-  claim rule of the tile switch and the alternate rule,
+- ``make test-full`` as a whole on the present list, and top8-directed,
+- the requirement figures of the README on the RTL of this release, and the
+  full-size build of that RTL, whose verilation was stopped twice by the
+  out-of-memory killer beside the other jobs of the machine,
 - a proof of the tile wait bounds above TILE_DIM 2.
