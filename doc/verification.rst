@@ -1050,8 +1050,11 @@ and 99.0 % of branches and all 25 cover points, and the mutant check gave
 synthesis settings of ``syn/synth.mk`` and ``scripts/synth.sh``, which no
 entry reads, changed after it.
 
-On the same RTL the tile switch claims, the alternate rule and the
-round-robin move reads were also run outside the list as listed below.
+The runs listed below were made outside the list while the changes of this
+release were merged. top2-alt-same and top2-window-deny ran before the tile
+switch claims and the reworked window were merged, top2-long-head before the
+reworked window, and the others on the RTL of this release without the
+a_drop_granted assertion.
 
 =======================================  ==================================  =========
 Run                                      Result                              Wall time
