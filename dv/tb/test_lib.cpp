@@ -209,6 +209,33 @@ TxPacket packet_on(Harness& h, int in_port, const Route& r, int cls, int length)
   return h.make_packet(hd, (cls << 2) | r.level);
 }
 
+// Every port an endpoint of group 0, endpoint e on port e mod P
+void config_flat(Harness& h) {
+  SwitchCfg& c = h.cfg;
+  c.my_group = 0;
+  c.my_switch = 0;
+  c.group_count = 1;
+  c.mask = 0;
+  for (int p = 0; p < 64; ++p) c.role[p] = kEndpoint;
+  for (int b = 0; b < 2; ++b) {
+    c.bank[b] = Bank();
+    for (int e = 0; e < 64; ++e) c.bank[b].ep[e] = {uint8_t(e % h.P), true, true};
+  }
+  for (int p = 0; p < h.P; ++p) {
+    h.rx[p].delay_min = 20;
+    h.rx[p].delay_max = 40;
+  }
+}
+
+TxPacket flat_packet(Harness& h, int in_port, int out_port, int cls, int length) {
+  Header hd;
+  hd.dst_endpoint = uint32_t(out_port);
+  hd.src_endpoint = uint32_t(in_port);
+  hd.cls = uint32_t(cls);
+  hd.length = uint32_t(length);
+  return h.make_packet(hd, cls << 2);
+}
+
 TxPacket eject_packet(Harness& h, int in_port, int out_port, int cls, int length) {
   Header hd;
   head_for(h, out_port, kEjection, false, false, hd);

@@ -72,5 +72,7 @@ void send_paced(Harness& h, std::vector<Planned>& list);
 void random_traffic(Harness& h, const TrafficOpts& o);
 void probe_outputs(Harness& h, const std::vector<int>& outs);
 TxPacket eject_packet(Harness& h, int in_port, int out_port, int cls, int length);
+void config_flat(Harness& h);
+TxPacket flat_packet(Harness& h, int in_port, int out_port, int cls, int length);
 
 }  // namespace tb

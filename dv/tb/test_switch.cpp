@@ -28,31 +28,8 @@ struct LongHeadPhase {
   int long_in;
 };
 
-// Every port an endpoint of group 0, endpoint e on port e mod P.
-static void config_eject(Harness& h) {
-  SwitchCfg& c = h.cfg;
-  c.my_group = 0;
-  c.my_switch = 0;
-  c.group_count = 1;
-  c.mask = 0;
-  for (int p = 0; p < 64; ++p) c.role[p] = kEndpoint;
-  for (int b = 0; b < 2; ++b) {
-    c.bank[b] = Bank();
-    for (int e = 0; e < 64; ++e) c.bank[b].ep[e] = {uint8_t(e % h.P), true, true};
-  }
-  for (int p = 0; p < h.P; ++p) {
-    h.rx[p].delay_min = 20;
-    h.rx[p].delay_max = 40;
-  }
-}
-
 static TxPacket eject_to(Harness& h, int in_port, int out_port, int cls, int length) {
-  Header hd;
-  hd.dst_endpoint = uint32_t(out_port);
-  hd.src_endpoint = uint32_t(in_port);
-  hd.cls = uint32_t(cls);
-  hd.length = uint32_t(length);
-  TxPacket p = h.make_packet(hd, cls << 2);
+  TxPacket p = flat_packet(h, in_port, out_port, cls, length);
   RouteResult r = predict(h, in_port, p);
   if (r.kind != RouteResult::kDeliver || r.out_port != out_port)
     error("testbench: packet from in %d does not route to out %d", in_port, out_port);
@@ -186,7 +163,7 @@ static void long_head_phase(Harness& h, const LongHeadPhase& ph, uint32_t cap) {
 }
 
 void test_long_head(Harness& h) {
-  config_eject(h);
+  config_flat(h);
   h.start();
   uint32_t cap = std::max<uint32_t>(h.read_ok(reg::kGntCap) & 0x3ff, 18);
   int t = h.tile;
