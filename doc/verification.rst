@@ -1048,7 +1048,10 @@ TILE_DIM 2 ran beside it on three threads. Coverage reached 98.8 % of lines
 and 99.0 % of branches and all 25 cover points, and the mutant check gave
 50 killed, 2 proved equivalent and 1 waived. Only documents and the
 synthesis settings of ``syn/synth.mk`` and ``scripts/synth.sh``, which no
-entry reads, changed after it.
+entry reads, and the flat endpoint setup of the perf and switch tests,
+which moved into the test library, changed after it. After that move the
+TILE_DIM 2 build passed top2-long-head, top2-alt-same, top2-smoke, the
+model self-test and the four perf tests with seed 1 and the same figures.
 
 The runs listed below were made outside the list while the changes of this
 release were merged. top2-alt-same and top2-window-deny ran before the tile
