@@ -201,7 +201,7 @@ window counts below show.
 
 After the alternate rule of the Microarchitecture document, section 9.5, was
 added to mr_adapt, ``scripts/synth.sh mr_adapt`` was run on both RTL versions
-in one session with the SDC of section 1.2, without MAKEFLAGS and at a load
+one after the other with the SDC of section 1.2, without MAKEFLAGS and at a load
 average of 10 to 20. The results are listed in the following table. The worst path stays in stage A1 from cand.valiant_port to
 cost_valiant_q, and the new logic adds no stage. The mr_ibuf change of the
 same release (the move read order of section 3.5 of that document) was not
