@@ -1584,4 +1584,354 @@ void test_adapt_queue(Harness& h) {
   h.finish();
 }
 
+// ----------------------------------------------------------------------------
+// Cheaper of two minimal ports
+// ----------------------------------------------------------------------------
+// Group kChoiceDst has both global ports as minimal ports. ADAPT_BIAS 1023
+// keeps every head minimal and REROUTE_TIMEOUT 0 keeps it off its alternate,
+// so an adaptive head must take the port of the lower metric, and port0 when
+// both metrics are 0. Ordered heads always take port0 (section 5.2).
+void test_adapt_min_port(Harness& h) {
+  Topo t = config_choice(h);
+  int first = t.globals[0];
+  int second = t.globals[1];
+  for (int b = 0; b < 2; ++b) {
+    GroupEntry& e = h.cfg.bank[b].group[kChoiceDst];
+    e.port0 = uint8_t(first);
+    e.valid0 = true;
+    e.port1 = uint8_t(second);
+    e.valid1 = true;
+  }
+  AdaptCfg& a = h.cfg.adapt;
+  a.bias = 1023;
+  a.reroute_timeout = 0;
+  h.start([&] { h.program_adaptive(); });
+
+  auto idle = [&] {
+    h.run_until(
+        [&] {
+          return h.rx[first].quiet() && h.rx[second].quiet() &&
+                 held_credits(h, first) == 512 && held_credits(h, second) == 512;
+        },
+        3000, "both minimal ports idle");
+    h.run(8);
+  };
+
+  struct Step {
+    const char* name;
+    int first_field;
+    int second_field;
+    int want;
+    bool single;
+  };
+  const Step steps[] = {
+      {"port0 at field 15", 15, 0, second, false},
+      {"port1 at field 15", 0, 15, first, false},
+      {"both at field 0, tie", 0, 0, first, true},
+      {"port0 at field 9, port1 at field 3", 9, 3, second, false},
+  };
+  for (const Step& s : steps) {
+    set_remote_field(h, first, s.first_field);
+    set_remote_field(h, second, s.second_field);
+    Tracker tr(h);
+    for (int k = 0; k < 8; ++k) {
+      for (int p : t.sources) {
+        if (s.single) idle();
+        tr.send(p, adaptive_packet(h, p, kChoiceDst, k & 1, h.rng.range(0, 4), false));
+        if (!s.single)
+          tr.send(p, adaptive_packet(h, p, kChoiceDst, 1 - (k & 1), h.rng.range(0, 4), true));
+        if (s.single) h.drain();
+      }
+      h.drain();
+    }
+    int adaptive = 0, ordered = 0;
+    for (auto& kv : tr.seen) {
+      const Seen& x = kv.second;
+      int want = x.ordered ? first : s.want;
+      if (!x.out || x.valiant || x.out_port != want) {
+        error("%s: %s packet %u from in %d %s on out %d%s, expected minimal on out %d", s.name,
+              x.ordered ? "ordered" : "adaptive", kv.first, x.in_port,
+              x.out ? "left" : "did not leave", x.out_port, x.valiant ? " Valiant" : "", want);
+        continue;
+      }
+      ++(x.ordered ? ordered : adaptive);
+    }
+    info("%s: %d adaptive packets on out %d, %d ordered on out %d", s.name, adaptive, s.want,
+         ordered, first);
+  }
+  set_remote_field(h, first, 0);
+  set_remote_field(h, second, 0);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// One hysteresis bit per input and minimal port
+// ----------------------------------------------------------------------------
+// Group 2 leaves on the first global port, group 3 on the second and every
+// other group on the local port, all with hop count 1. ADAPT_BIAS 64 and
+// ADAPT_HYST 40 as in adapt-hyst, so field 12 sets the bit of a minimal port,
+// field 0 clears it and field 4 lies inside the band. A Valiant candidate on
+// the other global port is either as cheap as the local one (field 0) or
+// dearer than the band (field 12), so every head inside the band must follow
+// the bit of its own input and minimal port.
+constexpr uint32_t kBitFirst  = 2;
+constexpr uint32_t kBitSecond = 3;
+
+static void bit_tables(Harness& h, const Topo& t) {
+  for (int b = 0; b < 2; ++b) {
+    for (uint32_t g = 0; g < 512; ++g) {
+      GroupEntry& e = h.cfg.bank[b].group[g];
+      e = GroupEntry();
+      e.known = true;
+      e.hops = 1;
+      e.valid0 = true;
+      if (g == kBitFirst)
+        e.port0 = uint8_t(t.globals[0]);
+      else if (g == kBitSecond)
+        e.port0 = uint8_t(t.globals[1]);
+      else
+        e.port0 = uint8_t(t.locals[0]);
+    }
+  }
+}
+
+static void bit_round(Harness& h, const std::vector<int>& sources, uint32_t group,
+                      const char* step, bool want_valiant) {
+  int minimal_port = h.cfg.bank[h.cfg.selected].group[group].port0;
+  Tracker tr(h);
+  for (int k = 0; k < 6; ++k) {
+    for (int p : sources)
+      tr.send(p, adaptive_packet(h, p, group, k & 1, h.rng.range(0, 2), false));
+    h.drain();
+  }
+  int valiant = 0;
+  for (auto& kv : tr.seen) {
+    const Seen& s = kv.second;
+    if (!s.out) {
+      error("%s: packet %u from in %d did not leave", step, kv.first, s.in_port);
+      continue;
+    }
+    if (s.valiant) ++valiant;
+    if (s.valiant != want_valiant || (!s.valiant && s.out_port != minimal_port))
+      error("%s: packet %u to group %u from in %d left %s on out %d, expected %s", step,
+            kv.first, group, s.in_port, s.valiant ? "Valiant" : "minimal", s.out_port,
+            want_valiant ? "Valiant" : "minimal");
+  }
+  info("%s: %zu packets to group %u, %d Valiant", step, tr.seen.size(), group, valiant);
+}
+
+void test_adapt_hyst_ports(Harness& h) {
+  Topo t = config_choice(h);
+  bit_tables(h, t);
+  AdaptCfg& a = h.cfg.adapt;
+  a.bias = 64;
+  a.hyst = 40;
+  a.reroute_timeout = 0;
+  h.start([&] { h.program_adaptive(); });
+  int first = t.globals[0];
+  int second = t.globals[1];
+  std::vector<int> both = t.sources;
+  std::vector<int> endpoint = {t.endpoints[0]};
+  std::vector<int> local = {t.locals[0]};
+
+  auto fields = [&](int f0, int f1) {
+    set_remote_field(h, first, f0);
+    set_remote_field(h, second, f1);
+  };
+
+  // per minimal port
+  fields(0, 0);
+  bit_round(h, both, kBitFirst, "clear, first port", false);
+  bit_round(h, both, kBitSecond, "clear, second port", false);
+  fields(12, 0);
+  bit_round(h, both, kBitFirst, "first port at field 12", true);
+  fields(12, 4);
+  bit_round(h, both, kBitSecond, "second port in the band, its bit clear", false);
+  fields(4, 0);
+  bit_round(h, both, kBitFirst, "first port in the band, its bit still set", true);
+  fields(0, 12);
+  bit_round(h, both, kBitSecond, "second port at field 12", true);
+  bit_round(h, both, kBitFirst, "first port at field 0", false);
+  fields(4, 12);
+  bit_round(h, both, kBitFirst, "first port in the band, its bit clear", false);
+  fields(0, 4);
+  bit_round(h, both, kBitSecond, "second port in the band, its bit still set", true);
+
+  // per input
+  const std::vector<int>* order[2][2] = {{&endpoint, &local}, {&local, &endpoint}};
+  for (auto& pair : order) {
+    const std::vector<int>& setter = *pair[0];
+    const std::vector<int>& other = *pair[1];
+    fields(0, 0);
+    bit_round(h, both, kBitFirst, "clear before the input step", false);
+    fields(12, 0);
+    bit_round(h, setter, kBitFirst, "first port at field 12 from one input", true);
+    fields(4, 0);
+    bit_round(h, other, kBitFirst, "first port in the band from the other input", false);
+    bit_round(h, setter, kBitFirst, "first port in the band from the input that set it", true);
+  }
+  fields(0, 0);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Cheaper of two Valiant candidates
+// ----------------------------------------------------------------------------
+// GROUP_COUNT 4 and G 0, so a head to group 1 has groups 2 and 3 as its only
+// Valiant candidates. Group 1 leaves on the first global port and both
+// global neighbors report field 15. One candidate group leaves on the second
+// global port, whose cost (metric 240 or more, hop count 2) exceeds the
+// minimal cost by more than ADAPT_HYST, and the other on the idle local port.
+// A head may go Valiant only through the local candidate, and it stays
+// minimal when that candidate is not among its slots.
+void test_adapt_valiant_pick(Harness& h) {
+  Topo t = config_adaptive(h, 4, 0);
+  int first = t.globals[0];
+  int second = t.globals[1];
+  int local = t.locals[0];
+  for (int b = 0; b < 2; ++b) {
+    for (uint32_t g = 0; g < 512; ++g) {
+      GroupEntry& e = h.cfg.bank[b].group[g];
+      e = GroupEntry();
+      e.known = true;
+      e.hops = 1;
+      e.valid0 = true;
+      e.port0 = uint8_t(g <= 1 ? first : local);
+    }
+    // bank 1 sends group 2 through the second global port, bank 0 group 3
+    h.cfg.bank[b].group[b == 1 ? 2 : 3].port0 = uint8_t(second);
+  }
+  for (int g : t.globals) {
+    h.rx[g].delay_min = 20;
+    h.rx[g].delay_max = 40;
+  }
+  h.cfg.adapt.reroute_timeout = 0;
+  h.start([&] { h.program_adaptive(); });
+  set_remote_field(h, first, 15);
+  set_remote_field(h, second, 15);
+
+  for (int phase = 0; phase < 2; ++phase) {
+    if (phase == 1) {
+      h.drain();
+      h.program_bank(0);
+      h.swap_bank(0);
+    }
+    uint32_t dear = h.cfg.selected == 1 ? 2 : 3;
+    uint32_t cheap = 5 - dear;
+    Tracker tr(h);
+    for (int k = 0; k < 24; ++k) {
+      for (int p : t.sources)
+        tr.send(p, adaptive_packet(h, p, 1, k & 1, h.rng.range(0, 2), false));
+      h.drain();
+    }
+    int via_cheap = 0, minimal = 0;
+    for (auto& kv : tr.seen) {
+      const Seen& s = kv.second;
+      if (!s.out) {
+        error("bank %d: packet %u from in %d did not leave", h.cfg.selected, kv.first,
+              s.in_port);
+        continue;
+      }
+      if (!s.valiant && s.out_port == first)
+        ++minimal;
+      else if (s.valiant && s.inter == cheap && s.out_port == local)
+        ++via_cheap;
+      else
+        error("bank %d: packet %u from in %d left on out %d, %s through group %u, expected "
+              "minimal on out %d or Valiant through group %u on out %d",
+              h.cfg.selected, kv.first, s.in_port, s.out_port,
+              s.valiant ? "Valiant" : "minimal", s.inter, first, cheap, local);
+    }
+    info("bank %d: %zu packets to group 1, %d Valiant through group %u, %d minimal, none "
+         "through group %u",
+         h.cfg.selected, tr.seen.size(), via_cheap, cheap, minimal, dear);
+    if (via_cheap == 0)
+      error("bank %d: no packet went Valiant through group %u", h.cfg.selected, cheap);
+  }
+  set_remote_field(h, first, 0);
+  set_remote_field(h, second, 0);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Age of the missing credit term at the inputs
+// ----------------------------------------------------------------------------
+// CREDIT_REF 15 with every shift 0 gives the minimal port a metric of 15 at
+// zero credits and 0 once it holds 15. With ADAPT_BIAS 4 and ADAPT_HYST 2 a
+// head goes Valiant on the idle second port at zero credits and stays minimal
+// at 15. The minimal port is retrained with no advertisement before each
+// head, its neighbor returns 15 credits of VC 4 in one message in cycle T,
+// and a one-flit response enters in cycle T + d. As in cong-stale, every head
+// from d = 2 on must stay minimal.
+static void retrain(Harness& h, int port, bool advertise) {
+  h.drain();
+  h.rx[port].advertise = advertise;
+  h.link[port].down_until = h.cycle + 20;
+  h.run_until([&] { return !h.link[port].core_up; }, 200, "port down");
+  h.run_until([&] { return h.link[port].core_up; }, 2000, "port up");
+}
+
+void test_cong_stale_credit(Harness& h) {
+  Topo t = config_choice(h);
+  AdaptCfg& a = h.cfg.adapt;
+  a.credit_ref = 15;
+  a.shift_missing = 0;
+  a.bias = 4;
+  a.hyst = 2;
+  a.reroute_timeout = 0;
+  h.start([&] { h.program_adaptive(); });
+  int minimal_port = t.globals[0];
+  int valiant_port = t.globals[1];
+  Receiver& r = h.rx[minimal_port];
+  const int first_offset = -3;
+  const int last_offset = 8;
+  const int must_from = 2;
+  const int vc = 4;
+
+  for (int p : t.sources) {
+    int crossover = last_offset + 1;
+    for (int d = first_offset; d <= last_offset; ++d) {
+      retrain(h, minimal_port, false);
+      h.run_until(
+          [&] { return h.rx[valiant_port].quiet() && held_credits(h, valiant_port) == 512; },
+          2000, "the Valiant port idle");
+      h.run(8);
+      if (held_credits(h, minimal_port) != 0)
+        error("testbench: minimal port holds %d credits before the message",
+              held_credits(h, minimal_port));
+
+      uint64_t at = r.schedule({g_cycle + 40, vc, 0, 15, false});
+      uint64_t enter = uint64_t(int64_t(at) + d);
+      uint64_t head_at = 0;
+      Tracker tr(h);
+      h.tx[p].hold = [&](const TxPacket&) { return h.cycle < enter; };
+      h.tx[p].on_head = [&](const TxPacket&) { head_at = g_cycle; };
+      tr.send(p, adaptive_packet(h, p, kChoiceDst, vc >> 2, 0, false));
+      h.run_until([&] { return h.tx[p].idle(); }, 200, "the head sent");
+      h.tx[p].hold = nullptr;
+      h.tx[p].on_head = nullptr;
+      h.drain();
+
+      if (head_at != enter)
+        error("testbench: head entered in cycle %llu, planned for %llu",
+              (unsigned long long)head_at, (unsigned long long)enter);
+      const Seen& s = tr.seen.begin()->second;
+      if (!s.out) {
+        error("in %d, offset %d: the head did not leave", p, d);
+        continue;
+      }
+      debug("in %d, offset %d: %s", p, d, s.valiant ? "Valiant" : "minimal");
+      if (!s.valiant && crossover > d) crossover = d;
+      if (d >= must_from && s.valiant)
+        error("in %d: head entering %d cycles after 15 credits reached the minimal port left "
+              "Valiant on out %d",
+              p, d, s.out_port);
+    }
+    info("in %d: first minimal head at offset %d, required from offset %d", p, crossover,
+         must_from);
+  }
+  retrain(h, minimal_port, true);
+  h.finish();
+}
+
 }  // namespace tb

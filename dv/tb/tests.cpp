@@ -72,6 +72,10 @@ void test_csr_link_credit(Harness& h);
 void test_csr_burst(Harness& h);
 void test_credit_edge(Harness& h);
 void test_event_burst(Harness& h);
+void test_adapt_min_port(Harness& h);
+void test_adapt_hyst_ports(Harness& h);
+void test_adapt_valiant_pick(Harness& h);
+void test_cong_stale_credit(Harness& h);
 
 namespace {
 
@@ -144,6 +148,10 @@ const Entry kTests[] = {
     {"csr-burst", test_csr_burst},
     {"credit-edge", test_credit_edge},
     {"event-burst", test_event_burst},
+    {"adapt-min-port", test_adapt_min_port},
+    {"adapt-hyst-ports", test_adapt_hyst_ports},
+    {"adapt-valiant-pick", test_adapt_valiant_pick},
+    {"cong-stale-credit", test_cong_stale_credit},
 };
 
 }  // namespace
