@@ -360,15 +360,15 @@ Lint and elaboration  lint, elab                          3600 s
 Reference model       tb-model                            300 s
 TILE_DIM 2            49 top-level tests                  600 s   build-td2
                                                                   (needs)
-TILE_DIM 2, adaptive  14 adaptive routing and             600 s   build-td2
+TILE_DIM 2, adaptive  18 adaptive routing and             600 s   build-td2
                       congestion tests                            (needs)
 TILE_DIM 2, register  6 register port collision tests,    600 s   build-td2
 port                  credit-edge and event-burst                 (needs)
 ====================  ==================================  ======  ===============
 
-The 81 entries lint and elaborate the design (section 8), run the five unit
+The 87 entries lint and elaborate the design (section 8), run the five unit
 testbenches and the reference model self-test, and build the top-level
-testbench at TILE_DIM 2 for its 69 tests. These are directed and random, with
+testbench at TILE_DIM 2 for its 75 tests. These are directed and random, with
 errors, backpressure and resets under traffic, and include seed variants of
 random, in-down, out-down, credit-cross, credit-shared and window-mix. The
 request window is stressed by top2-hold-window, top2-window-target,
@@ -377,8 +377,10 @@ one local and two global ports. top2-long-head and top2-alt-same check the
 claim of the tile switch and the choice of the alternate route
 (section 2.5). The entries added for the requirement items are given in
 section 2.6, those for resets, link edges and the error log in
-section 2.7, those for the register port in section 2.8, and those for the
-PORT_CREDIT write at link-up and the event burst in section 2.9.
+section 2.7, those for the register port in section 2.8, those for the
+PORT_CREDIT write at link-up and the event burst in section 2.9, and those
+for the choice among candidates and the age of the missing credit term in
+section 2.10.
 
 The entries of ``dv/tests_full.txt`` hold the TILE_DIM 8 and 4 builds and
 tests, which are not part of CI. They are listed in the following table in
@@ -700,20 +702,31 @@ Cost by local queue depth     top2-adapt-queue          The field stays below 6 
                                                         behind out_ready, or an adaptive packet
                                                         stays minimal then
 Cost by downstream credits    top2-adaptive-zero,       Fewer than 80 % nonminimal within 100
-                              top2-cong-field           cycles at zero credits, or a field that
-                                                        differs from the metric of the held
-                                                        credits
+                              top2-cong-field,          cycles at zero credits, a field that
+                              top2-cong-stale-credit    differs from the metric of the held
+                                                        credits, or a head that stays Valiant
+                                                        once 15 credits make the minimal cost 0
 Cost by the congestion field  top2-valiant-draw,        An adaptive packet stays minimal with
 of returning credits          top2-cong-field,          its minimal port at field 15, or the
                               top2-adapt-hyst           field does not follow the neighbor's
 Costs weighted by hop count   top2-adapt-hops           Hop count 2 of the minimal entry or 3 of
                                                         the candidates does not change the
                                                         choice
+Cheaper of two minimal ports  top2-adapt-min-port       An adaptive head that stays minimal
+                                                        leaves on the port of the higher metric,
+                                                        or on port1 when both metrics are 0, or
+                                                        an ordered head leaves on port1 while
+                                                        port0 is usable
+Cheaper of two Valiant        top2-adapt-valiant-pick   A head goes Valiant through the
+candidates                                              candidate whose cost exceeds the minimal
+                                                        cost by more than ADAPT_HYST, or no head
+                                                        goes through the cheap one
 ADAPT_BIAS and hysteresis     top2-adapt-hyst,          A choice inside the hysteresis band
-                              top2-regs-adapt           differs from the bit left by the packets
-                                                        before, ADAPT_BIAS 1023 does not keep
-                                                        packets minimal, or a register reads
-                                                        back wrong
+                              top2-adapt-hyst-ports,    differs from the bit that the packets
+                              top2-regs-adapt           before left for its own input and
+                                                        minimal port, ADAPT_BIAS 1023 does not
+                                                        keep packets minimal, or a register
+                                                        reads back wrong
 Choice at the source switch,  top2-valiant-draw,        A fresh head is not Valiant at field 15,
 revised once at the first     top2-alt-same,            revised or CNT_REVISED is wrong, or a
 local hop                     top2-adapt-once,          head that is revised, nonminimal,
@@ -727,8 +740,9 @@ Ordered packets on the        top2-ordered-adaptive,    An ordered packet leaves
 deterministic minimal route   top2-adapt-once,          route or another port, or overtakes an
                               scoreboard                earlier packet of its flow
 Congestion broadcast at most  top2-cong-stale,          A head that enters 2 or more cycles
-4 cycles stale                top2-cong-field           after the neighbor's field message stays
-                                                        minimal, or the field on out_cr is late
+4 cycles stale                top2-cong-stale-credit,   after the neighbor's field message stays
+                              top2-cong-field           minimal or after a credit message goes
+                                                        Valiant, or the field on out_cr is late
 Two-bank tables, swap at      top2-bank-swap,           A packet is lost or routed by neither
 packet boundaries with no     top2-adaptive-swap,       bank, a write to a bank in use is taken,
 loss                          top2-swap-stall,          the done bit comes early, or a new-bank
@@ -806,9 +820,11 @@ The following limits remain.
 - The full-size datapath is run only by top8-smoke and top8-directed, which
   are outside CI. top8-smoke passed on the RTL before the request window was
   rebuilt, and top8-directed has not run as an entry (section 2.3).
-- top2-cong-stale moves the metric through the neighbor's field (term F).
-  The other terms pass the same broadcast stages, whose copies mr_cong_chk
-  asserts in every test (Microarchitecture document, section 8.2).
+- top2-cong-stale moves the metric through the neighbor's field (term F)
+  and top2-cong-stale-credit through the missing credits (term M). The
+  terms U and W change inside the core, at no cycle that the pins show.
+  They pass the same broadcast stages, whose copies mr_cong_chk asserts in
+  every test (Microarchitecture document, section 8.2).
 - top2-cong-stale counts from the head on in_data to stage A1, which reads
   the metrics two cycles later (Microarchitecture document, sections 4 and
   9.1). A head from 2 cycles after the field message on must go Valiant,
@@ -1396,6 +1412,83 @@ and was replaced by a cover of the refund slot alone. unit-col reached no
 such cycle either, so that case rests on the proof of tx-credit. The other
 seeds and top2 tests, unit-ibuf, unit-tile and the full-size runs were not
 run on this RTL.
+
+2.10 Candidate choice and metric age
+------------------------------------
+
+The tests of requirements 1 to 4, the invariants and the corner cases were
+read against the rules of the Interface Specification, sections 5, 8 and 10.
+Four rules of routing and congestion had no top-level test that fails on a
+wrong outcome: the cheaper of two minimal ports with port0 on a tie, one
+hysteresis bit for each input and minimal port, the cheaper of two Valiant
+candidates, and the age of the metric when a credit message changes it.
+The reference model accepts either usable minimal port and every legal
+Valiant candidate, because the metrics are not seen at the ports. Each new
+test therefore sets the metrics far enough apart that one outcome alone is
+legal, and checks it beside the scoreboard. The tests are listed in the
+following table.
+
+=======================  ==================================  ===================================
+Entry                    Stimulus                            Fails on
+=======================  ==================================  ===================================
+top2-adapt-min-port      Group 2 has both global ports as    An adaptive head on the port of
+                         minimal ports, with ADAPT_BIAS      the higher metric, or on port1 at
+                         1023 and REROUTE_TIMEOUT 0.         a tie, an ordered head on port1,
+                         Fields 15 and 0, 0 and 15, 9 and    or any Valiant head
+                         3, and 0 and 0 with both ports
+                         idle before each head. 64 adaptive
+                         and 48 ordered packets
+top2-adapt-hyst-ports    Group 2 on the first global port,   A head inside the band that does
+                         group 3 on the second and the       not follow the bit of its own
+                         others on the local port, with      input and minimal port, in 17
+                         ADAPT_BIAS 64 and ADAPT_HYST 40.    steps of 6 or 12 packets
+                         Field 12 sets the bit of one port
+                         or of one input, field 0 clears
+                         it and field 4 is inside the band
+top2-adapt-valiant-pick  GROUP_COUNT 4 and G 0, so a head    A head Valiant through the dear
+                         to group 1 has groups 2 and 3 as    candidate, whose cost (512 or
+                         candidates. Group 1 and one         more) exceeds the minimal cost
+                         candidate leave on global ports at  (255 at most) by more than
+                         field 15, the other candidate on    ADAPT_HYST, or no head Valiant
+                         the idle local port, in turn in     through the cheap one
+                         both banks
+top2-cong-stale-credit   CREDIT_REF 15 with every shift 0,   A head entering 2 or more cycles
+                         ADAPT_BIAS 4 and ADAPT_HYST 2. The  after the message that goes
+                         minimal port is retrained with no   Valiant, by the argument of
+                         credits, its neighbor returns 15    top2-cong-stale (section 2.6)
+                         credits in one message, and a
+                         one-flit head enters 3 cycles
+                         before to 8 cycles after it, from
+                         both sources
+=======================  ==================================  ===================================
+
+The four tests were run with ``bash dv/tb/run.sh 2 TEST SEED`` after
+``dv/tb/build.sh 2``, on the RTL of this release, with seeds 1 to 3. Each
+run took less than 20 s of wall time. Their results are listed in the
+following table.
+
+=======================  ======  ================================================
+Entry                    Result  Seen with seeds 1 to 3
+=======================  ======  ================================================
+top2-adapt-min-port      Pass    Every adaptive head on the port of the lower
+                                 metric, all 16 of the tie on port0, every
+                                 ordered head on port0
+top2-adapt-hyst-ports    Pass    Every head of the 17 steps as expected, 168 in
+                                 all
+top2-adapt-valiant-pick  Pass    16 to 30 of the 48 heads of a bank Valiant
+                                 through the cheap candidate, none through the
+                                 dear one, the others minimal
+top2-cong-stale-credit   Pass    First minimal head 2 cycles after the credit
+                                 message, from both sources
+=======================  ======  ================================================
+
+In top2-adapt-valiant-pick 18 to 32 of the 48 heads of a bank stayed
+minimal on a port at field 15 while the local candidate was free. A Valiant
+slot that holds the destination group is no candidate (the Microarchitecture
+document, section 9.2), so such a head has the dear candidate alone, or
+none. Section 5.5 of the Interface Specification allows up to four
+candidates, and the test accepts that. Only testbench files changed, so the
+other entries were not run for these tests.
 
 3 Full-size runs
 ================
