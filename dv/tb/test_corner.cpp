@@ -929,4 +929,175 @@ void test_age_order(Harness& h) {
   h.finish();
 }
 
+// ----------------------------------------------------------------------------
+// One input VC without credits fills the input, the other seven pass
+// ----------------------------------------------------------------------------
+// Input a is a local port, so all eight VCs are legal on it. In each round
+// the packets of input VC v go to an output whose neighbor advertises every
+// reserve except that of their output VC, and no shared pool. They wait for
+// credits and fill the reserve of v and the shared pool of input a. Every
+// packet is ordered, so it takes the one route of section 5.2, and each
+// input VC carries its own source group, so no ordered flow spans two input
+// VCs. Packets of the other seven input VCs, on routes that avoid the
+// starved output VC and on its output where they can, must all leave while
+// v still waits.
+static const std::vector<int> kBlockRoles = {kEndpoint, kLocal, kGlobal, kLocal};
+
+static TxPacket fixed_packet(Harness& h, int in, const Route& r, int cls, int length,
+                             uint32_t src_group) {
+  TxPacket p = packet_on(h, in, r, cls, length);
+  Header hd = Header::unpack(p.flits[0].header());
+  hd.ordered = 1;
+  hd.src_group = src_group;
+  p.flits[0].set_header(hd.pack());
+  return p;
+}
+
+static void retrain_output(Harness& h, int port) {
+  h.drain();
+  h.rx[port].advertise = false;
+  h.link[port].down_until = h.cycle + 20;
+  h.run_until([&] { return !h.link[port].core_up; }, 200, "output down");
+  h.run_until([&] { return h.link[port].core_up; }, 2000, "output up");
+}
+
+static void script_credits(Harness& h, int port, int vc, int pool, int n) {
+  Receiver& r = h.rx[port];
+  while (n > 0) {
+    int count = std::min(n, 15);
+    r.schedule({h.cycle + 4, vc, pool, count, false});
+    n -= count;
+  }
+}
+
+void test_vc_block(Harness& h) {
+  config_switch(h, kBlockRoles);
+  set_neighbor_delays(h);
+  h.start();
+  h.watchdog = 100000;
+  const int a = 1;
+  std::vector<Route> routes = deliverable(h, a);
+  const int fill_packets = 48;
+  const int per_vc = 4;
+
+  for (int v = 0; v < kNumVcs; ++v) {
+    int level = v & 3;
+    int cls = v >> 2;
+    const uint32_t fill_group = 500;
+
+    // Route of the starved VC, on an output other than the input's own port.
+    // A level 3 route reaches only the endpoint port, so a route is taken
+    // only when every other VC keeps a route beside its output VC.
+    std::vector<const Route*> own;
+    for (const Route& r : routes)
+      if (r.level == level && r.out != a) own.push_back(&r);
+    int ob = -1, u = -1;
+    const Route* rv = nullptr;
+    std::vector<std::vector<const Route*>> pools;
+    while (!own.empty() && !rv) {
+      size_t pick = size_t(h.rng.range(0, int(own.size()) - 1));
+      const Route* r0 = own[pick];
+      own.erase(own.begin() + long(pick));
+      RouteResult want = predict(h, a, fixed_packet(h, a, *r0, cls, 8, fill_group));
+      pools.assign(kNumVcs, {});
+      bool all = true;
+      for (int w = 0; w < kNumVcs && all; ++w) {
+        if (w == v) continue;
+        std::vector<const Route*> same, any;
+        for (const Route& r : routes) {
+          if (r.level != (w & 3)) continue;
+          RouteResult x = predict(h, a, fixed_packet(h, a, r, w >> 2, 0, uint32_t(w + 1)));
+          if (x.kind != RouteResult::kDeliver ||
+              (x.out_port == want.out_port && x.out_vc == want.out_vc))
+            continue;
+          (x.out_port == want.out_port ? same : any).push_back(&r);
+        }
+        pools[size_t(w)] = same.empty() ? any : same;
+        all = !pools[size_t(w)].empty();
+      }
+      if (!all) continue;
+      rv = r0;
+      ob = want.out_port;
+      u = want.out_vc;
+    }
+    if (!rv) {
+      error("testbench: no route for input VC %d that leaves the others a route", v);
+      continue;
+    }
+
+    // packets of the other VCs, on the starved output where possible
+    std::vector<TxPacket> others;
+    for (int w = 0; w < kNumVcs; ++w) {
+      if (w == v) continue;
+      const std::vector<const Route*>& pool = pools[size_t(w)];
+      for (int k = 0; k < per_vc; ++k) {
+        const Route& r = *pool[size_t(h.rng.range(0, int(pool.size()) - 1))];
+        others.push_back(fixed_packet(h, a, r, w >> 2, h.rng.range(0, 8), uint32_t(w + 1)));
+      }
+    }
+
+    // output without credits for VC u
+    retrain_output(h, ob);
+    for (int x = 0; x < kNumVcs; ++x)
+      if (x != u) script_credits(h, ob, x, 0, h.rx[ob].reserve);
+
+    // fill
+    std::map<uint32_t, bool> fill_ids;
+    for (int k = 0; k < fill_packets; ++k) {
+      TxPacket p = fixed_packet(h, a, *rv, cls, 8, fill_group);
+      RouteResult x = predict(h, a, p);
+      if (x.kind != RouteResult::kDeliver || x.out_port != ob || x.out_vc != u)
+        error("testbench: fill packet of input VC %d not routed to out %d vc %d", v, ob, u);
+      fill_ids[p.id] = true;
+      h.send(a, std::move(p));
+    }
+    Sender& tx = h.tx[a];
+    h.run_until(
+        [&] {
+          return !tx.queue[v].empty() && tx.credit(v) < 9 && tx.credit_shared() < 9 &&
+                 tx.open_count() == 0;
+        },
+        3000, "the input filled by the starved VC");
+
+    // the other VCs
+    int fill_out = 0;
+    std::map<uint32_t, bool> other_ids;
+    for (const TxPacket& p : others) other_ids[p.id] = false;
+    int left = int(others.size());
+    h.sb.on_head_out = [&](const Expect& e, int) {
+      if (fill_ids.count(e.id)) ++fill_out;
+    };
+    h.sb.on_tail_out = [&](const Expect& e, int) {
+      auto it = other_ids.find(e.id);
+      if (it != other_ids.end() && !it->second) {
+        it->second = true;
+        --left;
+      }
+    };
+    uint64_t t0 = h.cycle;
+    for (TxPacket& p : others) h.send(a, std::move(p));
+    h.run_until([&] { return left == 0; }, 5000, "the other VCs past the starved one");
+    uint64_t took = h.cycle - t0;
+    if (left > 0)
+      error("input VC %d starved on out %d vc %d: %d of %zu packets of the other VCs did not "
+            "leave in %llu cycles",
+            v, ob, u, left, other_ids.size(), (unsigned long long)took);
+    if (fill_out > 0)
+      error("input VC %d: %d packets left out %d without credits on vc %d", v, fill_out, ob, u);
+    info("input VC %d on out %d vc %d: sender left with %d shared and %d vc %d credits, %zu "
+         "packets of 7 VCs out in %llu cycles",
+         v, ob, u, tx.credit_shared(), tx.credit(v), v, other_ids.size(),
+         (unsigned long long)took);
+
+    // release
+    h.sb.on_head_out = nullptr;
+    h.sb.on_tail_out = nullptr;
+    script_credits(h, ob, u, 0, h.rx[ob].reserve);
+    script_credits(h, ob, 0, 1, h.rx[ob].shared);
+    h.drain();
+    h.rx[ob].advertise = true;
+  }
+  h.finish();
+}
+
 }  // namespace tb

@@ -76,6 +76,7 @@ void test_adapt_min_port(Harness& h);
 void test_adapt_hyst_ports(Harness& h);
 void test_adapt_valiant_pick(Harness& h);
 void test_cong_stale_credit(Harness& h);
+void test_vc_block(Harness& h);
 
 namespace {
 
@@ -152,6 +153,7 @@ const Entry kTests[] = {
     {"adapt-hyst-ports", test_adapt_hyst_ports},
     {"adapt-valiant-pick", test_adapt_valiant_pick},
     {"cong-stale-credit", test_cong_stale_credit},
+    {"vc-block", test_vc_block},
 };
 
 }  // namespace
