@@ -358,7 +358,7 @@ Coverage              coverage                            5400 s  the five unit
                                                                   entries
 Lint and elaboration  lint, elab                          3600 s
 Reference model       tb-model                            300 s
-TILE_DIM 2            49 top-level tests                  600 s   build-td2
+TILE_DIM 2            50 top-level tests                  600 s   build-td2
                                                                   (needs)
 TILE_DIM 2, adaptive  18 adaptive routing and             600 s   build-td2
                       congestion tests                            (needs)
@@ -366,9 +366,9 @@ TILE_DIM 2, register  6 register port collision tests,    600 s   build-td2
 port                  credit-edge and event-burst                 (needs)
 ====================  ==================================  ======  ===============
 
-The 87 entries lint and elaborate the design (section 8), run the five unit
+The 88 entries lint and elaborate the design (section 8), run the five unit
 testbenches and the reference model self-test, and build the top-level
-testbench at TILE_DIM 2 for its 75 tests. These are directed and random, with
+testbench at TILE_DIM 2 for its 76 tests. These are directed and random, with
 errors, backpressure and resets under traffic, and include seed variants of
 random, in-down, out-down, credit-cross, credit-shared and window-mix. The
 request window is stressed by top2-hold-window, top2-window-target,
@@ -379,8 +379,8 @@ claim of the tile switch and the choice of the alternate route
 section 2.6, those for resets, link edges and the error log in
 section 2.7, those for the register port in section 2.8, those for the
 PORT_CREDIT write at link-up and the event burst in section 2.9, and those
-for the choice among candidates and the age of the missing credit term in
-section 2.10.
+for the choice among candidates, the age of the missing credit term and
+the independence of input VCs in section 2.10.
 
 The entries of ``dv/tests_full.txt`` hold the TILE_DIM 8 and 4 builds and
 tests, which are not part of CI. They are listed in the following table in
@@ -687,8 +687,11 @@ No packet interleaved with    Scoreboard                A head inside an open pa
 another on an output VC                                 flit with no packet open, or a VC or
                                                         pool change inside a packet
 Requests and responses never  top2-class-block,         Responses do not pass requests that wait
-share a buffer slot           top2-credit-cross,        for credits of the same output, or a
-                              scoreboard                packet leaves on a VC of the other class
+share a buffer slot           top2-vc-block,            for credits of the same output, a packet
+                              top2-credit-cross,        of another input VC does not leave while
+                              scoreboard                one input VC fills the shared pool
+                                                        waiting for credits, or a packet leaves
+                                                        on a VC of the other class
 VC levels L0 to L3 and G0,    top2-directed,            An output level other than that of the
 G1, rising at every hop       top2-bad-head,            phase and output role, an output rank
                               scoreboard                not above the input rank, or an illegal
@@ -1413,20 +1416,25 @@ such cycle either, so that case rests on the proof of tx-credit. The other
 seeds and top2 tests, unit-ibuf, unit-tile and the full-size runs were not
 run on this RTL.
 
-2.10 Candidate choice and metric age
-------------------------------------
+2.10 Candidate choice, metric age and input VCs
+-----------------------------------------------
 
 The tests of requirements 1 to 4, the invariants and the corner cases were
 read against the rules of the Interface Specification, sections 5, 8 and 10.
-Four rules of routing and congestion had no top-level test that fails on a
-wrong outcome: the cheaper of two minimal ports with port0 on a tie, one
-hysteresis bit for each input and minimal port, the cheaper of two Valiant
-candidates, and the age of the metric when a credit message changes it.
+Five rules had no top-level test that fails on a wrong outcome: the
+cheaper of two minimal ports with port0 on a tie, one hysteresis bit for
+each input and minimal port, the cheaper of two Valiant candidates, the age
+of the metric when a credit message changes it, and the progress of every
+input VC while another one of the same input waits for credits with the
+shared pool full (the Microarchitecture document, section 6, rules 2 and
+5). top2-class-block had checked the two classes at one output only, with
+the input buffer far from full.
+
 The reference model accepts either usable minimal port and every legal
 Valiant candidate, because the metrics are not seen at the ports. Each new
-test therefore sets the metrics far enough apart that one outcome alone is
-legal, and checks it beside the scoreboard. The tests are listed in the
-following table.
+routing test therefore sets the metrics far enough apart that one outcome
+alone is legal, and checks it beside the scoreboard. The tests are listed
+in the following table.
 
 =======================  ==================================  ===================================
 Entry                    Stimulus                            Fails on
@@ -1460,9 +1468,22 @@ top2-cong-stale-credit   CREDIT_REF 15 with every shift 0,   A head entering 2 o
                          one-flit head enters 3 cycles
                          before to 8 cycles after it, from
                          both sources
+top2-vc-block            Roles endpoint, local, global,      A packet of the seven other VCs
+                         local. On local input 1, 48         that has not left 5,000 cycles
+                         ordered 9-flit packets of one VC    after it was sent, or a packet of
+                         go to an output whose neighbor      the waiting VC that leaves
+                         advertises every reserve but that
+                         of their output VC, and no shared
+                         pool, until the sender has fewer
+                         than 9 credits in the reserve and
+                         the shared pool. Then 4 packets of
+                         each other VC go on routes beside
+                         that output VC, on its output
+                         where one exists. Each of the 8
+                         VCs waits in turn
 =======================  ==================================  ===================================
 
-The four tests were run with ``bash dv/tb/run.sh 2 TEST SEED`` after
+The five tests were run with ``bash dv/tb/run.sh 2 TEST SEED`` after
 ``dv/tb/build.sh 2``, on the RTL of this release, with seeds 1 to 3. Each
 run took less than 20 s of wall time. Their results are listed in the
 following table.
@@ -1480,6 +1501,11 @@ top2-adapt-valiant-pick  Pass    16 to 30 of the 48 heads of a bank Valiant
                                  dear one, the others minimal
 top2-cong-stale-credit   Pass    First minimal head 2 cycles after the credit
                                  message, from both sources
+top2-vc-block            Pass    With 387 flits of the waiting VC in the input,
+                                 the 28 packets of the other VCs left within 200
+                                 to 1,241 cycles, the longest on the global
+                                 output, whose neighbor returns credits after
+                                 276 cycles
 =======================  ======  ================================================
 
 In top2-adapt-valiant-pick 18 to 32 of the 48 heads of a bank stayed
