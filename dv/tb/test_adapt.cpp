@@ -1858,11 +1858,13 @@ void test_adapt_valiant_pick(Harness& h) {
 // ----------------------------------------------------------------------------
 // CREDIT_REF 15 with every shift 0 gives the minimal port a metric of 15 at
 // zero credits and 0 once it holds 15. With ADAPT_BIAS 4 and ADAPT_HYST 2 a
-// head goes Valiant on the idle second port at zero credits and stays minimal
-// at 15. The minimal port is retrained with no advertisement before each
-// head, its neighbor returns 15 credits of VC 4 in one message in cycle T,
-// and a one-flit response enters in cycle T + d. As in cong-stale, every head
-// from d = 2 on must stay minimal.
+// head goes Valiant on the idle Valiant port at zero credits and stays
+// minimal at 15. The minimal port is retrained with no advertisement before
+// each head, its neighbor returns 15 credits of VC 4 in one message in cycle
+// T, and a one-flit response enters in cycle T + d. As in cong-stale, every
+// head from d = 2 on must stay minimal. Each port in turn is the minimal
+// port, with the endpoint and local sources on the two ports after the
+// global ones, so every output is measured from two inputs.
 static void retrain(Harness& h, int port, bool advertise) {
   h.drain();
   h.rx[port].advertise = advertise;
@@ -1871,66 +1873,172 @@ static void retrain(Harness& h, int port, bool advertise) {
   h.run_until([&] { return h.link[port].core_up; }, 2000, "port up");
 }
 
+static void stale_layout(Harness& h, int minimal_port, int valiant_port, int endpoint, int local) {
+  h.drain();
+  SwitchCfg& c = h.cfg;
+  for (int p = 0; p < h.P; ++p) c.role[p] = kGlobal;
+  c.role[endpoint] = kEndpoint;
+  c.role[local] = kLocal;
+  h.program_switch();
+  int nb = 1 - c.selected;
+  for (uint32_t g = 0; g < 512; ++g) {
+    GroupEntry& e = c.bank[nb].group[g];
+    e = GroupEntry();
+    e.known = true;
+    e.hops = 1;
+    e.valid0 = true;
+    e.port0 = uint8_t(g == kChoiceDst ? minimal_port : valiant_port);
+  }
+  h.program_bank(nb);
+  h.swap_bank(nb);
+}
+
 void test_cong_stale_credit(Harness& h) {
-  Topo t = config_choice(h);
+  config_choice(h);
   AdaptCfg& a = h.cfg.adapt;
   a.credit_ref = 15;
   a.shift_missing = 0;
   a.bias = 4;
   a.hyst = 2;
   a.reroute_timeout = 0;
+  for (int p = 0; p < h.P; ++p) {
+    h.rx[p].delay_min = 20;
+    h.rx[p].delay_max = 40;
+  }
   h.start([&] { h.program_adaptive(); });
-  int minimal_port = t.globals[0];
-  int valiant_port = t.globals[1];
-  Receiver& r = h.rx[minimal_port];
   const int first_offset = -3;
   const int last_offset = 8;
   const int must_from = 2;
   const int vc = 4;
 
-  for (int p : t.sources) {
-    int crossover = last_offset + 1;
-    for (int d = first_offset; d <= last_offset; ++d) {
-      retrain(h, minimal_port, false);
-      h.run_until(
-          [&] { return h.rx[valiant_port].quiet() && held_credits(h, valiant_port) == 512; },
-          2000, "the Valiant port idle");
-      h.run(8);
-      if (held_credits(h, minimal_port) != 0)
-        error("testbench: minimal port holds %d credits before the message",
-              held_credits(h, minimal_port));
+  int layouts = std::min(h.P, 4);
+  for (int k = 0; k < layouts; ++k) {
+    int minimal_port = (k + 2) % h.P;
+    int valiant_port = (k + 3) % h.P;
+    std::vector<int> sources = {k, (k + 1) % h.P};
+    stale_layout(h, minimal_port, valiant_port, sources[0], sources[1]);
+    Receiver& r = h.rx[minimal_port];
 
-      uint64_t at = r.schedule({g_cycle + 40, vc, 0, 15, false});
-      uint64_t enter = uint64_t(int64_t(at) + d);
-      uint64_t head_at = 0;
-      Tracker tr(h);
-      h.tx[p].hold = [&](const TxPacket&) { return h.cycle < enter; };
-      h.tx[p].on_head = [&](const TxPacket&) { head_at = g_cycle; };
-      tr.send(p, adaptive_packet(h, p, kChoiceDst, vc >> 2, 0, false));
-      h.run_until([&] { return h.tx[p].idle(); }, 200, "the head sent");
-      h.tx[p].hold = nullptr;
-      h.tx[p].on_head = nullptr;
-      h.drain();
+    for (int p : sources) {
+      int crossover = last_offset + 1;
+      for (int d = first_offset; d <= last_offset; ++d) {
+        retrain(h, minimal_port, false);
+        h.run_until(
+            [&] { return h.rx[valiant_port].quiet() && held_credits(h, valiant_port) == 512; },
+            2000, "the Valiant port idle");
+        h.run(8);
+        if (held_credits(h, minimal_port) != 0)
+          error("testbench: minimal port holds %d credits before the message",
+                held_credits(h, minimal_port));
 
-      if (head_at != enter)
-        error("testbench: head entered in cycle %llu, planned for %llu",
-              (unsigned long long)head_at, (unsigned long long)enter);
-      const Seen& s = tr.seen.begin()->second;
-      if (!s.out) {
-        error("in %d, offset %d: the head did not leave", p, d);
-        continue;
+        uint64_t at = r.schedule({g_cycle + 40, vc, 0, 15, false});
+        uint64_t enter = uint64_t(int64_t(at) + d);
+        uint64_t head_at = 0;
+        Tracker tr(h);
+        h.tx[p].hold = [&](const TxPacket&) { return h.cycle < enter; };
+        h.tx[p].on_head = [&](const TxPacket&) { head_at = g_cycle; };
+        tr.send(p, adaptive_packet(h, p, kChoiceDst, vc >> 2, 0, false));
+        h.run_until([&] { return h.tx[p].idle(); }, 200, "the head sent");
+        h.tx[p].hold = nullptr;
+        h.tx[p].on_head = nullptr;
+        h.drain();
+
+        if (head_at != enter)
+          error("testbench: head entered in cycle %llu, planned for %llu",
+                (unsigned long long)head_at, (unsigned long long)enter);
+        const Seen& s = tr.seen.begin()->second;
+        if (!s.out) {
+          error("in %d, offset %d: the head did not leave", p, d);
+          continue;
+        }
+        debug("in %d, offset %d: %s", p, d, s.valiant ? "Valiant" : "minimal");
+        if (!s.valiant && crossover > d) crossover = d;
+        if (d >= must_from && s.valiant)
+          error("out %d to in %d: head entering %d cycles after 15 credits reached the minimal "
+                "port left Valiant on out %d",
+                minimal_port, p, d, s.out_port);
       }
-      debug("in %d, offset %d: %s", p, d, s.valiant ? "Valiant" : "minimal");
-      if (!s.valiant && crossover > d) crossover = d;
-      if (d >= must_from && s.valiant)
-        error("in %d: head entering %d cycles after 15 credits reached the minimal port left "
-              "Valiant on out %d",
-              p, d, s.out_port);
+      info("out %d to in %d: first minimal head at offset %d, required from offset %d",
+           minimal_port, p, crossover, must_from);
     }
-    info("in %d: first minimal head at offset %d, required from offset %d", p, crossover,
-         must_from);
+    retrain(h, minimal_port, true);
   }
-  retrain(h, minimal_port, true);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Valiant choice without a legal level
+// ----------------------------------------------------------------------------
+// Group kChoiceDst leaves on the first global port at field 15, and every
+// other group on the endpoint port, where a head in its source phase has no
+// level (section 5.3). A head whose costs choose a Valiant candidate is
+// therefore dropped as unroutable, and one whose slots hold no candidate
+// stays minimal. Dropped heads are not counted in CNT_NONMIN or CNT_REVISED
+// (section 5.5). Ordered heads to the same group are never dropped.
+void test_adapt_no_level(Harness& h) {
+  Topo t = config_choice(h);
+  int endpoint = t.endpoints[0];
+  int first = t.globals[0];
+  for (int b = 0; b < 2; ++b)
+    for (uint32_t g = 0; g < 512; ++g)
+      if (g != kChoiceDst) h.cfg.bank[b].group[g].port0 = uint8_t(endpoint);
+  h.cfg.adapt.reroute_timeout = 0;
+  h.start([&] { h.program_adaptive(); });
+  set_remote_field(h, first, 15);
+
+  std::vector<uint32_t> nonmin_before, revised_before;
+  for (int p : t.sources) {
+    nonmin_before.push_back(h.read_ok(reg::port_reg(p, reg::kCntNonmin)));
+    revised_before.push_back(h.read_ok(reg::port_reg(p, reg::kCntRevised)));
+  }
+  size_t log_base = h.log.size();
+  Tracker tr(h);
+  for (int k = 0; k < 8; ++k) {
+    for (int round = 0; round < 2; ++round)
+      for (int p : t.sources)
+        tr.send(p, adaptive_packet(h, p, kChoiceDst, round, h.rng.range(0, 4), k & 1));
+    h.drain();
+    h.read_log();
+  }
+
+  std::map<int, int> dropped, minimal, ordered;
+  for (auto& kv : tr.seen) {
+    const Seen& s = kv.second;
+    if (s.ordered) {
+      if (!s.out || s.valiant || s.out_port != first)
+        error("ordered packet %u from in %d %s on out %d, expected minimal on out %d", kv.first,
+              s.in_port, s.out ? "left" : "did not leave", s.out_port, first);
+      else
+        ++ordered[s.in_port];
+      continue;
+    }
+    if (!s.out)
+      ++dropped[s.in_port];
+    else if (!s.valiant && s.out_port == first)
+      ++minimal[s.in_port];
+    else
+      error("packet %u from in %d left on out %d%s, expected minimal on out %d or a drop",
+            kv.first, s.in_port, s.out_port, s.valiant ? " Valiant" : "", first);
+  }
+  std::map<int, int> logged;
+  for (size_t i = log_base; i < h.log.size(); ++i)
+    if (h.log[i].code == kUnroutable) ++logged[h.log[i].port];
+  for (size_t i = 0; i < t.sources.size(); ++i) {
+    int p = t.sources[i];
+    uint32_t dn = h.read_ok(reg::port_reg(p, reg::kCntNonmin)) - nonmin_before[i];
+    uint32_t dr = h.read_ok(reg::port_reg(p, reg::kCntRevised)) - revised_before[i];
+    info("in %d: %d adaptive packets dropped, %d minimal, %d ordered minimal, %d UNROUTABLE "
+         "entries, CNT_NONMIN +%u, CNT_REVISED +%u",
+         p, dropped[p], minimal[p], ordered[p], logged[p], dn, dr);
+    if (dropped[p] == 0) error("in %d: no adaptive packet was dropped", p);
+    if (logged[p] != dropped[p])
+      error("in %d: %d UNROUTABLE entries for %d dropped packets", p, logged[p], dropped[p]);
+    if (dn != 0 || dr != 0)
+      error("in %d: CNT_NONMIN rose by %u and CNT_REVISED by %u with no packet sent "
+            "nonminimally",
+            p, dn, dr);
+  }
+  set_remote_field(h, first, 0);
   h.finish();
 }
 

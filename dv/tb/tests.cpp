@@ -77,6 +77,7 @@ void test_adapt_hyst_ports(Harness& h);
 void test_adapt_valiant_pick(Harness& h);
 void test_cong_stale_credit(Harness& h);
 void test_vc_block(Harness& h);
+void test_adapt_no_level(Harness& h);
 
 namespace {
 
@@ -154,6 +155,7 @@ const Entry kTests[] = {
     {"adapt-valiant-pick", test_adapt_valiant_pick},
     {"cong-stale-credit", test_cong_stale_credit},
     {"vc-block", test_vc_block},
+    {"adapt-no-level", test_adapt_no_level},
 };
 
 }  // namespace
