@@ -360,15 +360,15 @@ Lint and elaboration  lint, elab                          3600 s
 Reference model       tb-model                            300 s
 TILE_DIM 2            50 top-level tests                  600 s   build-td2
                                                                   (needs)
-TILE_DIM 2, adaptive  18 adaptive routing and             600 s   build-td2
+TILE_DIM 2, adaptive  19 adaptive routing and             600 s   build-td2
                       congestion tests                            (needs)
 TILE_DIM 2, register  6 register port collision tests,    600 s   build-td2
 port                  credit-edge and event-burst                 (needs)
 ====================  ==================================  ======  ===============
 
-The 88 entries lint and elaborate the design (section 8), run the five unit
+The 89 entries lint and elaborate the design (section 8), run the five unit
 testbenches and the reference model self-test, and build the top-level
-testbench at TILE_DIM 2 for its 76 tests. These are directed and random, with
+testbench at TILE_DIM 2 for its 77 tests. These are directed and random, with
 errors, backpressure and resets under traffic, and include seed variants of
 random, in-down, out-down, credit-cross, credit-shared and window-mix. The
 request window is stressed by top2-hold-window, top2-window-target,
@@ -724,6 +724,9 @@ Cheaper of two Valiant        top2-adapt-valiant-pick   A head goes Valiant thro
 candidates                                              candidate whose cost exceeds the minimal
                                                         cost by more than ADAPT_HYST, or no head
                                                         goes through the cheap one
+Valiant choice without a     top2-adapt-no-level       A dropped head without its UNROUTABLE
+legal level                                             entry, a head that leaves Valiant, or a
+                                                        rise of CNT_NONMIN or CNT_REVISED
 ADAPT_BIAS and hysteresis     top2-adapt-hyst,          A choice inside the hysteresis band
                               top2-adapt-hyst-ports,    differs from the bit that the packets
                               top2-regs-adapt           before left for its own input and
@@ -1421,13 +1424,14 @@ run on this RTL.
 
 The tests of requirements 1 to 4, the invariants and the corner cases were
 read against the rules of the Interface Specification, sections 5, 8 and 10.
-Five rules had no top-level test that fails on a wrong outcome: the
+Six rules had no top-level test that fails on a wrong outcome: the
 cheaper of two minimal ports with port0 on a tie, one hysteresis bit for
-each input and minimal port, the cheaper of two Valiant candidates, the age
-of the metric when a credit message changes it, and the progress of every
-input VC while another one of the same input waits for credits with the
-shared pool full (the Microarchitecture document, section 6, rules 2 and
-5). top2-class-block had checked the two classes at one output only, with
+each input and minimal port, the cheaper of two Valiant candidates, the
+drop of a Valiant choice with no legal level without a count in
+CNT_NONMIN, the age of the metric when a credit message changes it, and
+the progress of every input VC while another one of the same input waits
+for credits with the shared pool full (the Microarchitecture document,
+section 6, rules 2 and 5). top2-class-block had checked the two classes at one output only, with
 the input buffer far from full.
 
 The reference model accepts either usable minimal port and every legal
@@ -1460,14 +1464,25 @@ top2-adapt-valiant-pick  GROUP_COUNT 4 and G 0, so a head    A head Valiant thro
                          field 15, the other candidate on    ADAPT_HYST, or no head Valiant
                          the idle local port, in turn in     through the cheap one
                          both banks
+top2-adapt-no-level      Group 2 on the first global port    A dropped head without its
+                         at field 15, every other group on   UNROUTABLE entry, a head that
+                         the endpoint port, where a source   leaves other than minimal, an
+                         phase has no level. 16 adaptive     ordered head that does not
+                         and 16 ordered heads from each      leave minimal, no drop at an
+                         source                              input, or a rise of CNT_NONMIN
+                                                             or CNT_REVISED
 top2-cong-stale-credit   CREDIT_REF 15 with every shift 0,   A head entering 2 or more cycles
                          ADAPT_BIAS 4 and ADAPT_HYST 2. The  after the message that goes
                          minimal port is retrained with no   Valiant, by the argument of
                          credits, its neighbor returns 15    top2-cong-stale (section 2.6)
                          credits in one message, and a
                          one-flit head enters 3 cycles
-                         before to 8 cycles after it, from
-                         both sources
+                         before to 8 cycles after it. Each
+                         port in turn is the minimal port,
+                         with the two sources on the ports
+                         after the global ones, so every
+                         output is measured from two of
+                         the three other inputs
 top2-vc-block            Roles endpoint, local, global,      A packet of the seven other VCs
                          local. On local input 1, 48         that has not left 5,000 cycles
                          ordered 9-flit packets of one VC    after it was sent, or a packet of
@@ -1483,9 +1498,9 @@ top2-vc-block            Roles endpoint, local, global,      A packet of the sev
                          VCs waits in turn
 =======================  ==================================  ===================================
 
-The five tests were run with ``bash dv/tb/run.sh 2 TEST SEED`` after
+The six tests were run with ``bash dv/tb/run.sh 2 TEST SEED`` after
 ``dv/tb/build.sh 2``, on the RTL of this release, with seeds 1 to 3. Each
-run took less than 20 s of wall time. Their results are listed in the
+run took less than 40 s of wall time. Their results are listed in the
 following table.
 
 =======================  ======  ================================================
@@ -1499,8 +1514,12 @@ top2-adapt-hyst-ports    Pass    Every head of the 17 steps as expected, 168 in
 top2-adapt-valiant-pick  Pass    16 to 30 of the 48 heads of a bank Valiant
                                  through the cheap candidate, none through the
                                  dear one, the others minimal
+top2-adapt-no-level      Pass    Every adaptive head dropped with its UNROUTABLE
+                                 entry, 8 from each source, every ordered head
+                                 minimal, no count in CNT_NONMIN or CNT_REVISED
 top2-cong-stale-credit   Pass    First minimal head 2 cycles after the credit
-                                 message, from both sources
+                                 message, for each of the 8 pairs of an output
+                                 and an input
 top2-vc-block            Pass    With 387 flits of the waiting VC in the input,
                                  the 28 packets of the other VCs left within 200
                                  to 1,241 cycles, the longest on the global
