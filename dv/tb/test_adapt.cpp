@@ -1873,6 +1873,14 @@ static void retrain(Harness& h, int port, bool advertise) {
   h.run_until([&] { return h.link[port].core_up; }, 2000, "port up");
 }
 
+static void script_shared(Harness& h, int port, int n) {
+  while (n > 0) {
+    int count = std::min(n, 15);
+    h.rx[port].schedule({h.cycle + 4, 0, 1, count, false});
+    n -= count;
+  }
+}
+
 static void stale_layout(Harness& h, int minimal_port, int valiant_port, int endpoint, int local) {
   h.drain();
   SwitchCfg& c = h.cfg;
@@ -2039,6 +2047,84 @@ void test_adapt_no_level(Harness& h) {
             p, dn, dr);
   }
   set_remote_field(h, first, 0);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Edges of the hysteresis band
+// ----------------------------------------------------------------------------
+// CREDIT_REF 100 with every shift 0, ADAPT_BIAS 20 and ADAPT_HYST 5. The
+// Valiant port is idle, so every Valiant cost is exactly 20, and the
+// minimal cost is 100 less the credits that the minimal port holds in its
+// shared pool. Its neighbor holds every flit it takes, so ordered one-flit
+// packets lower those credits one at a time and give_back raises them. The
+// bit is set only above a minimal cost of 25 and cleared only below 15.
+void test_adapt_hyst_edge(Harness& h) {
+  Topo t = config_choice(h);
+  AdaptCfg& a = h.cfg.adapt;
+  a.credit_ref = 100;
+  a.shift_missing = 0;
+  a.bias = 20;
+  a.hyst = 5;
+  a.reroute_timeout = 0;
+  h.start([&] { h.program_adaptive(); });
+  int first = t.globals[0];
+  int second = t.globals[1];
+  Receiver& r = h.rx[first];
+  const int vc = 4;
+
+  auto settle = [&](int credits) {
+    h.run_until(
+        [&] {
+          return held_credits(h, first) == credits && r.script.empty() &&
+                 h.rx[second].quiet() && held_credits(h, second) == 512;
+        },
+        2000, "the credits of the step");
+    h.run(8);
+  };
+  auto head = [&](int p, int credits, const char* step, bool want_valiant) {
+    settle(credits);
+    Tracker tr(h);
+    TxPacket pk = adaptive_packet(h, p, kChoiceDst, vc >> 2, 0, false);
+    uint32_t id = pk.id;
+    tr.send(p, std::move(pk));
+    h.run_until([&] { return tr.seen[id].out; }, 2000, "the head out");
+    const Seen& s = tr.seen[id];
+    info("in %d, %s: minimal cost %d, %s", p, step, 100 - credits,
+         s.valiant ? "Valiant" : "minimal");
+    if (s.valiant != want_valiant)
+      error("in %d, %s: head left %s on out %d with minimal cost %d and Valiant cost 20, "
+            "expected %s",
+            p, step, s.valiant ? "Valiant" : "minimal", s.out_port, 100 - credits,
+            want_valiant ? "Valiant" : "minimal");
+    if (s.out && !s.valiant) {
+      h.run_until([&] { return r.held_manual() > 0; }, 200, "the head at the neighbor");
+      r.give_back(1, h.cycle + 1);
+    }
+  };
+  auto consume = [&](int p, int n) {
+    int before = r.held_manual();
+    for (int k = 0; k < n; ++k) h.send(p, adaptive_packet(h, p, kChoiceDst, vc >> 2, 0, true));
+    h.run_until([&] { return r.held_manual() == before + n; }, 2000, "the ordered flits held");
+  };
+
+  for (int p : t.sources) {
+    retrain(h, first, false);
+    r.manual = true;
+    script_shared(h, first, 86);
+    head(p, 86, "cost 14 from a clear bit", false);
+    consume(p, 11);
+    head(p, 75, "cost 25, at the upper edge", false);
+    consume(p, 1);
+    head(p, 74, "cost 26, above the upper edge", true);
+    r.give_back(11, h.cycle + 1);
+    head(p, 85, "cost 15, at the lower edge", true);
+    r.give_back(1, h.cycle + 1);
+    head(p, 86, "cost 14, below the lower edge", false);
+    settle(86);
+    r.manual = false;
+  }
+  retrain(h, first, true);
   h.finish();
 }
 

@@ -78,6 +78,7 @@ void test_adapt_valiant_pick(Harness& h);
 void test_cong_stale_credit(Harness& h);
 void test_vc_block(Harness& h);
 void test_adapt_no_level(Harness& h);
+void test_adapt_hyst_edge(Harness& h);
 
 namespace {
 
@@ -156,6 +157,7 @@ const Entry kTests[] = {
     {"cong-stale-credit", test_cong_stale_credit},
     {"vc-block", test_vc_block},
     {"adapt-no-level", test_adapt_no_level},
+    {"adapt-hyst-edge", test_adapt_hyst_edge},
 };
 
 }  // namespace
