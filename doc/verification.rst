@@ -360,15 +360,15 @@ Lint and elaboration  lint, elab                          3600 s
 Reference model       tb-model                            300 s
 TILE_DIM 2            50 top-level tests                  600 s   build-td2
                                                                   (needs)
-TILE_DIM 2, adaptive  19 adaptive routing and             600 s   build-td2
+TILE_DIM 2, adaptive  20 adaptive routing and             600 s   build-td2
                       congestion tests                            (needs)
 TILE_DIM 2, register  6 register port collision tests,    600 s   build-td2
 port                  credit-edge and event-burst                 (needs)
 ====================  ==================================  ======  ===============
 
-The 89 entries lint and elaborate the design (section 8), run the five unit
+The 90 entries lint and elaborate the design (section 8), run the five unit
 testbenches and the reference model self-test, and build the top-level
-testbench at TILE_DIM 2 for its 77 tests. These are directed and random, with
+testbench at TILE_DIM 2 for its 78 tests. These are directed and random, with
 errors, backpressure and resets under traffic, and include seed variants of
 random, in-down, out-down, credit-cross, credit-shared and window-mix. The
 request window is stressed by top2-hold-window, top2-window-target,
@@ -729,10 +729,11 @@ legal level                                             entry, a head that leave
                                                         rise of CNT_NONMIN or CNT_REVISED
 ADAPT_BIAS and hysteresis     top2-adapt-hyst,          A choice inside the hysteresis band
                               top2-adapt-hyst-ports,    differs from the bit that the packets
-                              top2-regs-adapt           before left for its own input and
-                                                        minimal port, ADAPT_BIAS 1023 does not
-                                                        keep packets minimal, or a register
-                                                        reads back wrong
+                              top2-adapt-hyst-edge,     before left for its own input and
+                              top2-regs-adapt           minimal port, a cost exactly ADAPT_HYST
+                                                        past the other sets or clears the bit,
+                                                        ADAPT_BIAS 1023 does not keep packets
+                                                        minimal, or a register reads back wrong
 Choice at the source switch,  top2-valiant-draw,        A fresh head is not Valiant at field 15,
 revised once at the first     top2-alt-same,            revised or CNT_REVISED is wrong, or a
 local hop                     top2-adapt-once,          head that is revised, nonminimal,
@@ -1424,9 +1425,10 @@ run on this RTL.
 
 The tests of requirements 1 to 4, the invariants and the corner cases were
 read against the rules of the Interface Specification, sections 5, 8 and 10.
-Six rules had no top-level test that fails on a wrong outcome: the
+Seven rules had no top-level test that fails on a wrong outcome: the
 cheaper of two minimal ports with port0 on a tie, one hysteresis bit for
-each input and minimal port, the cheaper of two Valiant candidates, the
+each input and minimal port, the strict edges of the hysteresis band
+(more than ADAPT_HYST), the cheaper of two Valiant candidates, the
 drop of a Valiant choice with no legal level without a count in
 CNT_NONMIN, the age of the metric when a credit message changes it, and
 the progress of every input VC while another one of the same input waits
@@ -1471,6 +1473,16 @@ top2-adapt-no-level      Group 2 on the first global port    A dropped head with
                          and 16 ordered heads from each      leave minimal, no drop at an
                          source                              input, or a rise of CNT_NONMIN
                                                              or CNT_REVISED
+top2-adapt-hyst-edge     CREDIT_REF 100 with every shift 0,  A head at minimal cost 25 that
+                         ADAPT_BIAS 20 and ADAPT_HYST 5, so  goes Valiant from a clear bit,
+                         the Valiant cost is exactly 20 on   one at 26 that stays minimal,
+                         the idle second port. The minimal   one at 15 that stays minimal
+                         port holds 86 shared credits, and   with the bit set, or one at 14
+                         its neighbor keeps the ordered      that goes Valiant
+                         one-flit packets that lower them
+                         to 75 and 74, then gives 11 and 1
+                         back. One head per step from each
+                         source
 top2-cong-stale-credit   CREDIT_REF 15 with every shift 0,   A head entering 2 or more cycles
                          ADAPT_BIAS 4 and ADAPT_HYST 2. The  after the message that goes
                          minimal port is retrained with no   Valiant, by the argument of
@@ -1498,7 +1510,7 @@ top2-vc-block            Roles endpoint, local, global,      A packet of the sev
                          VCs waits in turn
 =======================  ==================================  ===================================
 
-The six tests were run with ``bash dv/tb/run.sh 2 TEST SEED`` after
+The seven tests were run with ``bash dv/tb/run.sh 2 TEST SEED`` after
 ``dv/tb/build.sh 2``, on the RTL of this release, with seeds 1 to 3. Each
 run took less than 40 s of wall time. Their results are listed in the
 following table.
@@ -1517,6 +1529,8 @@ top2-adapt-valiant-pick  Pass    16 to 30 of the 48 heads of a bank Valiant
 top2-adapt-no-level      Pass    Every adaptive head dropped with its UNROUTABLE
                                  entry, 8 from each source, every ordered head
                                  minimal, no count in CNT_NONMIN or CNT_REVISED
+top2-adapt-hyst-edge     Pass    Minimal at costs 14 and 25, Valiant at 26 and
+                                 then at 15, minimal at 14, from both sources
 top2-cong-stale-credit   Pass    First minimal head 2 cycles after the credit
                                  message, for each of the 8 pairs of an output
                                  and an input
