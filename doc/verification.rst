@@ -724,7 +724,7 @@ Cheaper of two Valiant        top2-adapt-valiant-pick   A head goes Valiant thro
 candidates                                              candidate whose cost exceeds the minimal
                                                         cost by more than ADAPT_HYST, or no head
                                                         goes through the cheap one
-Valiant choice without a     top2-adapt-no-level       A dropped head without its UNROUTABLE
+Valiant choice without a      top2-adapt-no-level       A dropped head without its UNROUTABLE
 legal level                                             entry, a head that leaves Valiant, or a
                                                         rise of CNT_NONMIN or CNT_REVISED
 ADAPT_BIAS and hysteresis     top2-adapt-hyst,          A choice inside the hysteresis band
@@ -1433,8 +1433,8 @@ drop of a Valiant choice with no legal level without a count in
 CNT_NONMIN, the age of the metric when a credit message changes it, and
 the progress of every input VC while another one of the same input waits
 for credits with the shared pool full (the Microarchitecture document,
-section 6, rules 2 and 5). top2-class-block had checked the two classes at one output only, with
-the input buffer far from full.
+section 6, rules 2 and 5). top2-class-block had checked the two classes at
+one output only, with the input buffer far from full.
 
 The reference model accepts either usable minimal port and every legal
 Valiant candidate, because the metrics are not seen at the ports. Each new
