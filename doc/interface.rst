@@ -338,25 +338,31 @@ An adaptive packet has up to four candidates:
 
 - the usable ports port0 and port1 of the group table entry of dst_group
   (minimal), each with the hop count h of that entry,
-- two Valiant intermediate groups I, drawn by the input, never G, never
-  dst_group, below GROUP_COUNT and distinct, each with the port that section
-  5.2 takes from the group table entry of I and the hop count of that entry
-  plus h.
+- up to two Valiant candidates, one for each intermediate group I that the
+  input has drawn and that section 5.7 allows for this packet, each with the
+  port that section 5.2 takes from the group table entry of I and the hop
+  count of that entry plus h.
 
-With three groups only one intermediate group is legal, so a packet has at
-most one Valiant candidate. An adaptive packet with no usable minimal port is
-dropped as unroutable, as in section 5.2. The chosen port then takes its
-level by section 5.3, and a Valiant choice whose port gives no legal level is
-dropped like any other packet.
+An adaptive packet with no usable minimal port is dropped as unroutable, as
+in section 5.2. The chosen port then takes its level by section 5.3, and a
+Valiant choice whose port gives no legal level is dropped like any other
+packet.
 
 The cost of a candidate is the congestion metric of its port (section 8)
 times its hop count, and a Valiant candidate adds ADAPT_BIAS. The best
-minimal candidate is the cheaper one, port0 on a tie, and likewise for the
-best Valiant candidate. Each input keeps one hysteresis bit per minimal
-port. The bit of the best minimal port is set when the minimal cost exceeds
-the Valiant cost by more than ADAPT_HYST and cleared when the Valiant cost
-exceeds the minimal cost by more than ADAPT_HYST. The packet goes Valiant
-when the bit, after this update, is set. All bits are clear after reset.
+minimal candidate is the cheaper one, port0 on a tie. The best Valiant
+candidate is the cheaper one, the one of slot 0 on a tie (section 5.7).
+Each input keeps one hysteresis bit per minimal port. The bit of the best
+minimal port is set when the minimal cost exceeds the Valiant cost by more
+than ADAPT_HYST and cleared when the Valiant cost exceeds the minimal cost by
+more than ADAPT_HYST. The packet goes Valiant when the bit, after this
+update, is set. A packet with no Valiant candidate stays minimal and leaves
+the bits unchanged. All bits are clear after reset.
+
+A packet that stays minimal leaves on its best minimal port. That is port1
+when port1 is usable and port0 is not, or when both are usable, h is not 0
+and the metric of port1 is below the metric of port0. In every other case
+it is port0.
 
 A packet that goes Valiant leaves with nonminimal set and inter_group set to
 its intermediate group. At the first local hop it also leaves with revised
@@ -370,16 +376,13 @@ only when its port gives a legal level, and otherwise the packet has no
 alternate. An alternate therefore never names the output and output VC of
 the packet's route, at the source switch or at the first local hop.
 
-Valiant groups are drawn by a 16-bit LFSR per input. The draws depend on
-LFSR_SEED and on the idle cycles of the input, so which legal intermediate
-group a packet gets is not specified. Masked ports and ports with role off
-never become candidates. CNT_NONMIN of the input counts every packet that
-this switch sends nonminimally (routed Valiant here, or moved to its
-alternate), and CNT_REVISED counts those that were revised here. Both count
-when the route is chosen or the packet moves. A packet dropped at that point
-(unroutable or no legal level) is not counted, and a counted packet stays
-counted when it is discarded later because its output went down (DROP_DOWN
-or EPOCH_DISCARD).
+Masked ports and ports with role off never become candidates. CNT_NONMIN
+of the input counts every packet that this switch sends nonminimally (routed
+Valiant here, or moved to its alternate), and CNT_REVISED counts those that
+were revised here. Both count when the route is chosen or the packet moves.
+A packet dropped at that point (unroutable or no legal level) is not
+counted, and a counted packet stays counted when it is discarded later
+because its output went down (DROP_DOWN or EPOCH_DISCARD).
 
 5.6 Re-route on a starved output
 --------------------------------
@@ -409,6 +412,82 @@ alternate that is held back in this way for REROUTE_TIMEOUT cycles in a row
 takes its alternate without a request, counted like a denial. This keeps the
 rule above that packets which are never denied never keep other packets
 from being denied.
+
+5.7 Valiant draws
+-----------------
+
+Every input draws intermediate groups with a 16-bit Galois LFSR of
+polynomial x^16 + x^14 + x^13 + x^11 + 1. One step shifts the state right
+by one bit and XORs 0xB400 into it when the bit shifted out is 1. The LFSR
+takes 16 steps in every cycle, so its states repeat every 65535 cycles.
+Every input holds the same state in every cycle, so the inputs differ only
+in the cycles in which they take a draw. The state S(t) of cycle t
+is the seed stepped 16 (t - t0) times, where t0 is the cycle in which the
+LFSR holds the seed after an LFSR_SEED write (section 7.2). After a reset
+the LFSR holds 1 in the first cycle after rst_n rises and the seed in the
+second, which is t0. A seed of 0 loads as 1. The group drawn in cycle t is
+
+``J = (S(t - 2) * (GROUP_COUNT - 1)) >> 16``, then ``I = J + 1`` when
+``J >= G``, otherwise ``I = J``.
+
+A draw is valid when GROUP_COUNT is 3 or more and I is below GROUP_COUNT and
+below 512, so a draw is never G. With GROUP_COUNT from 3 to 512 and G below
+it, every draw is valid, and every group other than G below GROUP_COUNT is
+drawn at least once in any 17 (GROUP_COUNT - 1) consecutive cycles while
+LFSR_SEED, GROUP_COUNT and SWITCH_ID are not written.
+
+Each input keeps two slots (0 and 1), each holding a drawn group, its group
+table entry and the bank the entry was read from. A slot needs a new group
+when it is empty, when its bank is not the bank selected by BANK_CTRL, when
+its group is G or not below GROUP_COUNT, or when a head has costed it since
+it was filled. In a cycle in which the input routes no head, it fetches the
+draw of that cycle into one such slot, when the draw is valid and differs
+from the group that the other slot holds or is being fetched. An empty or
+stale slot goes before a costed one, and slot 0 before slot 1. A slot that
+is being fetched is not chosen again. The fetch reads the entry from the
+selected bank, and the slot holds the new group from the second cycle after
+the fetch and the old one until then. A slot whose bank is neither the bank
+of the input nor the selected bank is emptied. The two slots never hold the
+same group. Both slots are empty after reset.
+
+An input routes a head in the cycle after it takes the head on in_valid. It
+routes it one cycle later when a truncated tail (section 6) was added ahead
+of the head, or ahead of an earlier flit with a flit stored in every cycle
+since. In every other cycle the input routes no head, which includes the
+cycles after payload flits and after heads dropped at intake.
+
+A slot gives an adaptive head a Valiant candidate when, in the cycle in which
+the head is routed, it holds a group read from the bank that the head routes
+with, the group is neither dst_group nor G and is below GROUP_COUNT, and
+port0 or port1 of its entry is usable. The head costs every slot that passes
+all but the last of these tests, so a slot whose entry has no usable port is
+replaced like any costed slot. A costed slot remains a candidate until its
+new group is in place, so heads in close succession can have the same
+candidates.
+
+An adaptive head therefore has one Valiant candidate for each slot that
+passes, at most two and at most GROUP_COUNT - 2. It has fewer than two in
+the following cases.
+
+- GROUP_COUNT is 3, so only one group is legal.
+- A slot is empty or stale and has not been fetched again. This is the case
+  after reset, after a swap and after a write to GROUP_COUNT or SWITCH_ID
+  that made its group illegal. Heads routed in back-to-back cycles after a
+  swap have no Valiant candidate.
+- A slot holds dst_group. The head does not cost such a slot, so the slot
+  keeps its group until an adaptive head for another group costs it or it
+  becomes stale. While an input routes adaptive heads for one group only, a
+  slot that has drawn that group keeps it, and every head has at most one
+  Valiant candidate, which the other slot draws afresh after each head.
+  With GROUP_COUNT 4 this is the normal state, and the candidate is either
+  of the two legal groups.
+- The entry of a slot's group has no usable port (valid bits clear, port
+  masked, role off or port number not below NUM_PORTS).
+
+At both places where a packet is adaptive, G is its source group, because
+an endpoint input checks src_group (section 6) and level 0 on a local input
+is used only in the source group (section 5.3). The intermediate group is
+therefore never the source or the destination group.
 
 6 Errors and link events
 ========================
@@ -756,10 +835,34 @@ at the output:
   and while the port is down.
 
 The metric is ``min(255, (U >> wu) + (W >> ww) + (M >> wm) + ((16 F) >> wr))``
-with the four shifts of METRIC_WEIGHT. Every input sees the metric of every
-output at most four cycles after the event that changed a term. A write to
-METRIC_WEIGHT or CREDIT_REF is in the metrics that the inputs see three
-cycles after it is in force (cycle A + 5 for a write accepted in cycle A).
+with the four shifts of METRIC_WEIGHT. An event in cycle t changes its term
+in cycle t + 1, and every input sees the new metric from cycle t + 4 on,
+never earlier. A head taken on in_valid in cycle c is costed with the
+metrics that its input sees in cycle c + 2, or c + 3 when it is routed one
+cycle late (section 5.7). Its costs therefore include every event up to
+cycle c - 2 and none after. The events that can be seen at the pins are
+listed below, with the cycle t that counts as the event.
+
+==========================================  =====  ========================
+Event at the pins                           Terms  Cycle t
+==========================================  =====  ========================
+Message on in_cr while port o is up, count  M, F   The cycle of the message
+0 included (section 4.3)
+link_up of port o seen low                  M, F   The cycle it is seen low
+Flit first offered on out_valid of port o   U      The cycle before
+Tail of a packet that ended short first     M      The cycle it is first
+offered on out_valid of port o                     offered
+==========================================  =====  ========================
+
+U no longer counts a flit from the cycle in which it is first offered,
+whether or not out_ready takes it then. The tail of a packet that ended
+short takes its whole unsent charge out of U, and the refund of that charge
+to the credit counters lowers M one cycle later. W has no event at the
+pins. Neither has the charge of a grant, which raises U and lowers M before
+the head is offered, nor the discard of granted packets when the output goes
+down (section 4.3). A write to METRIC_WEIGHT or CREDIT_REF is in the metrics
+that the inputs see three cycles after it is in force (cycle A + 5 for a
+write accepted in cycle A).
 
 The congestion field that port p sends on out_cr_cong is the largest metric,
 divided by 16, among the selected outputs that are up. The outputs are
