@@ -20,5 +20,6 @@ dv/tb/test_window.cpp
 dv/tb/test_switch.cpp
 dv/tb/test_reset.cpp
 dv/tb/test_csr.cpp
+dv/tb/test_ops.cpp
 dv/tb/tests.cpp
 dv/tb/main.cpp

@@ -2165,4 +2165,298 @@ void test_event_burst(Harness& h) {
   h.finish();
 }
 
+// ----------------------------------------------------------------------------
+// Core reset with register accesses half done
+// ----------------------------------------------------------------------------
+// Each round leaves one access state open on the pins when rst_n falls,
+// under traffic and while a bank swap waits for an ordered packet held by
+// out_ready. Round 0 has a write address taken without its data, round 1
+// write data taken without its address, round 2 a write response held by
+// bready, and every round a read response held by rready. Through the reset
+// every valid and response ready is held high. The first cycle after the
+// reset then carries a new write and read, which must be taken in that
+// cycle and answered at A + 2 and R + 3 (interface sections 7.1 and 9),
+// with nothing of the access cut off by the reset carried out.
+struct ResetRound {
+  uint16_t waddr;
+  uint32_t wdata;
+  uint64_t data_delay;
+  uint16_t raddr;
+  uint32_t rwant;
+};
+
+static void open_access(Harness& h, int round) {
+  PinAxi a(h);
+  uint64_t t = h.cycle;
+  PinOpPtr w = a.write(round == 2 ? reg::kGntCap : reg::kRxTimeout, 0x2aa + uint32_t(round), t);
+  if (round == 0) w->data_at = ~0ULL;
+  if (round == 1) w->addr_at = ~0ULL;
+  if (round == 2) w->resp_at = ~0ULL;
+  PinOpPtr r = a.read(reg::kBankCtrl, t);
+  r->resp_at = ~0ULL;
+  for (int i = 0; i < 40; ++i) {
+    bool open = round == 0 ? w->addr_ok : (round == 1 ? w->data_ok : w->accepted());
+    if (open && r->addr_ok && i >= 8) break;
+    a.step();
+  }
+  bool want_addr = round != 1;
+  bool want_data = round != 0;
+  if (w->addr_ok != want_addr || w->data_ok != want_data || !r->addr_ok)
+    error("round %d: before the reset, write address %d data %d and read address %d taken, "
+          "expected %d, %d and 1",
+          round, w->addr_ok, w->data_ok, r->addr_ok, want_addr, want_data);
+  info("round %d: reset with write address %d and data %d taken, %s, read response held",
+       round, w->addr_ok, w->data_ok, round == 2 ? "write response held" : "no response due");
+}
+
+void test_reset_axi(Harness& h) {
+  int P = h.P;
+  config_switch(h, kAllEndpoints);
+  set_neighbor_delays(h);
+  const int in = 0;
+  const int held_out = 1 % P;
+  const int endpoint = 5;
+  h.cfg.bank[0].ep[endpoint].port = uint8_t(held_out);
+  h.cfg.bank[1].ep[endpoint].port = uint8_t(held_out);
+  h.start();
+
+  TrafficOpts o;
+  o.packets_per_port = 1000000;
+  o.queue_depth = 4;
+  for (int p = 0; p < P; ++p)
+    if (p != held_out) o.outputs.push_back(p);
+  TrafficGen gen(h, o);
+  bool running = false;
+  bool watch = false;
+  int reset_cycles = 0;
+  h.hooks.push_back([&] {
+    if (running) gen.tick();
+    if (!watch || h.rst_n) return;
+    // registered outputs settle at the first edge of the reset
+    if (reset_cycles++ == 0) return;
+    const AxiSense& s = h.axi_seen();
+    if (s.awready || s.wready || s.arready || s.bvalid || s.rvalid)
+      error("reset cycle %d: awready %d wready %d arready %d bvalid %d rvalid %d, expected all "
+            "low (interface section 9)",
+            reset_cycles - 1, s.awready, s.wready, s.arready, s.bvalid, s.rvalid);
+  });
+
+  const ResetRound rounds[] = {
+      {reg::kGntCap, 0x40, 0, reg::kRxTimeout, 0x400},
+      {reg::kRxTimeout, 0x321, 4, reg::kBankCtrl, 0x100},
+      {reg::kBankCtrl, 1, 0, reg::kBankCtrl, 0x100},
+  };
+  for (int round = 0; round < 3; ++round) {
+    const ResetRound& rr = rounds[round];
+
+    // traffic, and a swap held open by an ordered packet at a stalled output
+    running = true;
+    h.run(300);
+    int nb = 1 - h.cfg.selected;
+    h.program_bank(nb);
+    h.rx[held_out].ready_fn = [](uint64_t) { return false; };
+    Header hd = endpoint_head(h, in, endpoint, 0, 4);
+    hd.ordered = 1;
+    h.send(in, h.make_packet(hd, 0));
+    h.run(200);
+    h.write_ok(reg::kRxTimeout, 0x700 + uint32_t(round));
+    h.write_ok(reg::kGntCap, 0x44 + uint32_t(round));
+    h.sb.set_swap_window(true);
+    h.write_ok(reg::kBankCtrl, uint32_t(nb));
+    h.cfg.selected = nb;
+    h.run(20);
+    uint32_t bank = h.read_ok(reg::kBankCtrl);
+    if (bank != uint32_t(nb))
+      error("round %d: BANK_CTRL 0x%x with the ordered packet held, expected 0x%x", round, bank,
+            nb);
+
+    // the access state, then the reset with every valid and ready held high
+    open_access(h, round);
+    running = false;
+    h.axi_manual = true;
+    AxiDrive hold;
+    hold.awvalid = true;
+    hold.awaddr = reg::kRxTimeout;
+    hold.wvalid = true;
+    hold.wdata = 0x5a5;
+    hold.wstrb = 0xf;
+    hold.arvalid = true;
+    hold.araddr = reg::kGntCap;
+    hold.bready = true;
+    hold.rready = true;
+    h.axi_pins = hold;
+    watch = true;
+    reset_cycles = 0;
+    h.reset(8);
+    watch = false;
+    h.rx[held_out].ready_fn = nullptr;
+    h.sb.set_swap_window(false);
+
+    // first cycle after the reset
+    {
+      PinAxi a(h);
+      uint64_t t = h.cycle;
+      PinOpPtr w = a.write(rr.waddr, rr.wdata, t);
+      w->data_at = t + rr.data_delay;
+      PinOpPtr r = a.read(rr.raddr, t);
+      a.finish();
+      uint64_t taken = t + rr.data_delay;
+      if (!w->addr_ok || w->addr_cycle != t || w->accept_cycle() != taken)
+        error("round %d: write to 0x%04x after the reset, address taken @%llu and write taken "
+              "@%llu, expected @%llu and @%llu",
+              round, rr.waddr, (unsigned long long)w->addr_cycle,
+              (unsigned long long)w->accept_cycle(), (unsigned long long)t,
+              (unsigned long long)taken);
+      if (w->resp != reg::kOkay || w->resp_cycle != taken + 2)
+        error("round %d: write to 0x%04x answered %d @%llu, expected OKAY @%llu (interface "
+              "section 7.1)",
+              round, rr.waddr, w->resp, (unsigned long long)w->resp_cycle,
+              (unsigned long long)(taken + 2));
+      if (!r->addr_ok || r->addr_cycle != t)
+        error("round %d: read of 0x%04x in the first cycle after the reset taken @%llu", round,
+              rr.raddr, (unsigned long long)r->addr_cycle);
+      if (r->resp != reg::kOkay || r->resp_cycle != t + 3 || r->rdata != rr.rwant)
+        error("round %d: read of 0x%04x answered %d @%llu with 0x%08x, expected OKAY @%llu "
+              "with the reset value 0x%08x",
+              round, rr.raddr, r->resp, (unsigned long long)r->resp_cycle, r->rdata,
+              (unsigned long long)(t + 3), rr.rwant);
+
+      // nothing of the cut access was carried out
+      struct {
+        uint16_t addr;
+        uint32_t want;
+        const char* name;
+      } after[] = {
+          {reg::kRxTimeout, rr.waddr == reg::kRxTimeout ? rr.wdata : 0x400u, "RX_TIMEOUT"},
+          {reg::kGntCap, rr.waddr == reg::kGntCap ? rr.wdata : 0x36u, "GNT_CAP"},
+      };
+      for (auto& x : after) {
+        uint32_t v = a.get_ok(x.addr);
+        if (v != x.want)
+          error("round %d: %s reads 0x%x after the reset, expected 0x%x", round, x.name, v,
+                x.want);
+      }
+      if (rr.waddr == reg::kBankCtrl) {
+        h.cfg.selected = 1;
+        uint32_t v = 0;
+        for (int i = 0; i < 20 && !(v & reg::kBankDone); ++i) v = a.get_ok(reg::kBankCtrl);
+        if (v != (reg::kBankDone | 1))
+          error("round %d: BANK_CTRL 0x%x after the first-cycle swap, expected 0x%x", round, v,
+                reg::kBankDone | 1);
+      } else {
+        uint32_t v = a.get_ok(reg::kBankCtrl);
+        if (v != reg::kBankDone)
+          error("round %d: BANK_CTRL 0x%x after the reset, expected 0x%x", round, v,
+                reg::kBankDone);
+      }
+    }
+
+    // tables are undefined after a reset, so both banks are written again
+    h.program_switch();
+    h.program_bank(1 - h.cfg.selected);
+    h.swap_bank(1 - h.cfg.selected);
+    h.program_bank(1 - h.cfg.selected);
+    h.wait_links_up();
+  }
+
+  running = true;
+  h.run(500);
+  running = false;
+  h.drain();
+  std::vector<int> outs;
+  for (int p = 0; p < P; ++p) outs.push_back(p);
+  probe_outputs(h, outs);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// PORT_MASK against a head in the cycle the value is in force
+// ----------------------------------------------------------------------------
+// An ordered head from the endpoint input to group g, whose entry holds a
+// local port0 and a global port1, is on the pins 2 or 3 cycles after a
+// PORT_MASK write is accepted, so it must see the new mask (interface
+// sections 5.2 and 7.2). With port0 masked it leaves on port1, and with the
+// mask cleared again on port0. A head from a local input to an endpoint
+// whose entry names the masked endpoint port must be dropped as unroutable.
+void test_csr_mask(Harness& h) {
+  int P = h.P;
+  config_switch(h, {kEndpoint, kLocal, kGlobal, kLocal});
+  set_neighbor_delays(h);
+  h.start();
+  h.sb.keep_delivered = true;
+  const int source = 0;
+  const int local_in = 1;
+  const uint32_t group = 1;
+  const int port0 = int(group) % P;
+  const int port1 = int(group + 1) % P;
+  const int endpoint = 4;
+  const int endpoint_port = endpoint % P;
+  auto a_ptr = std::make_unique<PinAxi>(h);
+  PinAxi& a = *a_ptr;
+
+  auto group_head = [&] {
+    Header hd;
+    hd.dst_group = group;
+    hd.dst_switch = uint32_t(h.rng.range(0, 31));
+    hd.dst_endpoint = uint32_t(h.rng.range(0, 63));
+    hd = fill_source(h, hd, source);
+    hd.cls = uint32_t(h.rng.range(0, 1));
+    hd.length = uint32_t(h.rng.range(0, 8));
+    hd.ordered = 1;
+    return h.make_packet(hd, int(hd.cls) << 2);
+  };
+  auto left_on = [&](uint32_t id) {
+    for (const Expect& e : h.sb.done_list)
+      if (e.id == id) return e.rx_port;
+    return -1;
+  };
+
+  int checked = 0;
+  for (int k = 2; k <= 3; ++k) {
+    for (int masked = 1; masked >= 0; --masked) {
+      uint64_t mask = masked ? (1ULL << port0) | (1ULL << endpoint_port) : 0;
+      settle_senders(h, a);
+      uint32_t drops = a.get_ok(reg::port_reg(local_in, reg::kCntDrops));
+      uint64_t t = h.cycle + 20;
+      auto w = a.write(reg::kPortMaskLo, uint32_t(mask), t);
+      h.cfg.mask = mask;
+
+      // the group head at t + k, the endpoint head one cycle later
+      TxPacket g = group_head();
+      uint32_t id = g.id;
+      TxPacket e = eject_packet(h, local_in, endpoint_port, 0, h.rng.range(0, 8));
+      Header eh = Header::unpack(e.flits[0].header());
+      eh.dst_endpoint = endpoint;
+      TxPacket ep = h.make_packet(eh, 0);
+      uint32_t eid = ep.id;
+      flit_at(h, a, source, t + uint64_t(k), [&] { h.send(source, std::move(g)); }, 0);
+      flit_at(h, a, local_in, t + uint64_t(k) + 1, [&] { h.send(local_in, std::move(ep)); },
+              100);
+      check_taken(w, t, "PORT_MASK_LO write");
+      settle_senders(h, a);
+      run_pins(a, 200);
+
+      int want = masked ? port1 : port0;
+      int port = left_on(id);
+      if (port != want)
+        error("head on the pins %d cycles after PORT_MASK_LO 0x%llx was taken left on out %d, "
+              "expected out %d (interface sections 5.2 and 7.2)",
+              k, (unsigned long long)mask, port, want);
+      int eport = left_on(eid);
+      uint32_t now = a.get_ok(reg::port_reg(local_in, reg::kCntDrops));
+      if (masked && (eport >= 0 || now != drops + 1))
+        error("head to masked endpoint port %d %d cycles after the write left on out %d with "
+              "CNT_DROPS of input %d at %u, expected a drop as unroutable and %u",
+              endpoint_port, k + 1, eport, local_in, now, drops + 1);
+      if (!masked && eport != endpoint_port)
+        error("head to endpoint port %d %d cycles after the mask was cleared left on out %d",
+              endpoint_port, k + 1, eport);
+      checked += 2;
+    }
+  }
+  info("%d heads routed under the mask in force", checked);
+  a_ptr.reset();
+  h.finish();
+}
+
 }  // namespace tb

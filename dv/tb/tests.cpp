@@ -72,6 +72,14 @@ void test_csr_link_credit(Harness& h);
 void test_csr_burst(Harness& h);
 void test_credit_edge(Harness& h);
 void test_event_burst(Harness& h);
+void test_reset_axi(Harness& h);
+void test_reset_refill(Harness& h);
+void test_in_down_tail(Harness& h);
+void test_out_down_refill(Harness& h);
+void test_out_down_count(Harness& h);
+void test_gnt_cap_range(Harness& h);
+void test_csr_mask(Harness& h);
+void test_probe_vcs(Harness& h);
 
 namespace {
 
@@ -144,6 +152,14 @@ const Entry kTests[] = {
     {"csr-burst", test_csr_burst},
     {"credit-edge", test_credit_edge},
     {"event-burst", test_event_burst},
+    {"reset-axi", test_reset_axi},
+    {"reset-refill", test_reset_refill},
+    {"in-down-tail", test_in_down_tail},
+    {"out-down-refill", test_out_down_refill},
+    {"out-down-count", test_out_down_count},
+    {"gnt-cap-range", test_gnt_cap_range},
+    {"csr-mask", test_csr_mask},
+    {"probe-vcs", test_probe_vcs},
 };
 
 }  // namespace
