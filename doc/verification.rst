@@ -332,7 +332,8 @@ mr_csr rows come up.
 A failing test that stays in a list is named in ``dv/known_failures.txt``
 with its reason. It is reported as known-fail and does not fail the run, and
 a listed test that passes is reported as removable. An entry of the file
-without a reason fails the run. The file is empty in this release.
+without a reason fails the run. It holds top2-gnt-cap-range in this
+release (section 2.10).
 top2-window-deny was listed while packets held back by four requests that
 are never denied could not be moved, and it passes on seeds 1 to 3 since the
 move without a request (the Microarchitecture document, section 3.5).
@@ -358,17 +359,18 @@ Coverage              coverage                            5400 s  the five unit
                                                                   entries
 Lint and elaboration  lint, elab                          3600 s
 Reference model       tb-model                            300 s
-TILE_DIM 2            49 top-level tests                  600 s   build-td2
+TILE_DIM 2            55 top-level tests                  600 s   build-td2
                                                                   (needs)
 TILE_DIM 2, adaptive  14 adaptive routing and             600 s   build-td2
                       congestion tests                            (needs)
-TILE_DIM 2, register  6 register port collision tests,    600 s   build-td2
-port                  credit-edge and event-burst                 (needs)
+TILE_DIM 2, register  7 register port collision tests,    600 s   build-td2
+port                  credit-edge, event-burst and                (needs)
+                      gnt-cap-range
 ====================  ==================================  ======  ===============
 
-The 81 entries lint and elaborate the design (section 8), run the five unit
+The 91 entries lint and elaborate the design (section 8), run the five unit
 testbenches and the reference model self-test, and build the top-level
-testbench at TILE_DIM 2 for its 69 tests. These are directed and random, with
+testbench at TILE_DIM 2 for its 79 tests. These are directed and random, with
 errors, backpressure and resets under traffic, and include seed variants of
 random, in-down, out-down, credit-cross, credit-shared and window-mix. The
 request window is stressed by top2-hold-window, top2-window-target,
@@ -377,8 +379,9 @@ one local and two global ports. top2-long-head and top2-alt-same check the
 claim of the tile switch and the choice of the alternate route
 (section 2.5). The entries added for the requirement items are given in
 section 2.6, those for resets, link edges and the error log in
-section 2.7, those for the register port in section 2.8, and those for the
-PORT_CREDIT write at link-up and the event burst in section 2.9.
+section 2.7, those for the register port in section 2.8, those for the
+PORT_CREDIT write at link-up and the event burst in section 2.9, and those
+for the operations and reset audit in section 2.10.
 
 The entries of ``dv/tests_full.txt`` hold the TILE_DIM 8 and 4 builds and
 tests, which are not part of CI. They are listed in the following table in
@@ -735,21 +738,28 @@ loss                          top2-swap-stall,          the done bit comes early
                               top2-swap-twice,          ordered packet leaves before an old one
                               top2-swap-down,
                               top2-hold-window,
-                              top2-regs, top2-csr-bank
+                              top2-regs,
+                              top2-csr-bank,
+                              top2-reset-axi
 Any port masked out of the    top2-adapt-mask,          A packet leaves on a masked port, or an
-candidate sets                top2-directed             adaptive packet with its minimal port
-                                                        masked is delivered
+candidate sets                top2-directed,            adaptive packet with its minimal port
+                              top2-csr-mask             masked is delivered, or a head 2 or 3
+                                                        cycles after a PORT_MASK write is routed
+                                                        by the old mask
 Link down mid-packet,         top2-in-down,             A cut packet lacks its error tail or its
-truncated tail with error,    top2-out-down,            TRUNC_DOWN or EPOCH_DISCARD entry,
-space reclaimed               top2-out-down-stall,      credits are not back at R and S, or the
-                              top2-swap-down,           input does not take its 512 flits after
-                              top2-down-refill          the drops
+truncated tail with error,    top2-in-down-tail,        TRUNC_DOWN or EPOCH_DISCARD entry, a
+space reclaimed               top2-out-down,            packet whose stored flits have all left
+                              top2-out-down-stall,      lacks an added tail, credits are not
+                              top2-swap-down,           back at R and S, or the input does not
+                              top2-down-refill,         take its 512 flits after the drops
+                              top2-out-down-refill
 Per-port counters and error   Harness, top2-regs,       A counter differs from the scoreboard's
-log                           top2-smoke,               count, or a log entry is missing or
-                              top2-csr-same-cycle,      explains nothing, or a register access
-                              top2-csr-channels,        that meets another one in a cycle has
-                              top2-csr-log-race,        another outcome than section 2.8 lists
-                              top2-csr-burst
+log                           top2-smoke,               count, also across output link drops,
+                              top2-csr-same-cycle,      or a log entry is missing or explains
+                              top2-csr-channels,        nothing, or a register access that
+                              top2-csr-log-race,        meets another one in a cycle has
+                              top2-csr-burst,           another outcome than section 2.8 lists
+                              top2-out-down-count
 Every packet leaves exactly   Scoreboard                A second departure, a packet not
 once, contiguous on one VC                              delivered and not explained by a log
                                                         entry, or a change of VC inside a packet
@@ -758,8 +768,10 @@ source and destination        entries                   packet of its flow
 Credits held, flits buffered  Harness and neighbors,    A sender holds more than R or S, a
 and in flight equal the       top2-random,              neighbor receives more than it
 allocation                    top2-credit-race,         advertised, credits are not back at the
-                              top2-core-reset           end, or a probe takes other than R + S
-                                                        flits
+                              top2-core-reset,          end, or a probe takes other than R + S
+                              top2-probe-vcs,           flits, on any output VC after link drops
+                              top2-reset-refill,        and a core reset
+                              top2-out-down-refill
 VC level never falls          Scoreboard                An output rank not above the input rank
 Corner: bank swap while       top2-bank-swap,           As for the bank swap, reached by
 packets are mid-route         top2-adaptive-swap        c_swap_mid_route
@@ -958,6 +970,26 @@ link_up is seen low                                   on an output
 Flit in the first cycle       top2-link-edge-flit     No POOL_OVF for the port and VC. The
 link_up is seen high                                  pool is full, since no credit has
                                                       been returned yet.
+AXI4-Lite access cut by a     top2-reset-axi          Part of an access taken before the
+core reset                                            reset carried out after it, a ready
+                                                      or valid high in the reset with
+                                                      every valid held high, or the
+                                                      first-cycle write and read not
+                                                      taken at once and answered at A + 2
+                                                      and R + 3 with the reset value
+Input buffer right after a    top2-reset-refill       Credits other than R and S, or fewer
+core reset under traffic                              than 512 flits taken, when the links
+                                                      train in one cycle and the input
+                                                      fills at once
+Input link down after every   top2-in-down-tail       No added tail of zero data with err
+stored flit has left                                  after the stored flits
+Output down with packets      top2-out-down-refill    A packet for the port delivered, a
+waiting at the input                                  later one not dropped as DROP_DOWN,
+                                                      credits not home while the port is
+                                                      down, fewer than 512 flits taken
+                                                      after it
+Every output VC after link    top2-probe-vcs          A probe of any of the 22 output VCs
+drops and a core reset                                of the roles other than R + S
 ============================  ======================  =====================================
 
 The error events of the Interface Specification, section 6, are listed in
@@ -1023,11 +1055,12 @@ IRQ_STATUS and irq             top2-regs,              Bit 0 not following the l
                                                        write of 1, irq other than the OR
                                                        of the enabled bits, with each bit
                                                        enabled alone
-Flit and packet counters       Every test at its end   A count other than the scoreboard's.
-                                                       The output counters are not checked
-                                                       in top2-out-down,
+Flit and packet counters       Every test at its end,  A count other than the scoreboard's.
+                               top2-out-down-count     top2-out-down-count checks the
+                                                       output counters across output link
+                                                       drops, which top2-out-down,
                                                        top2-out-down-stall and the
-                                                       link-edge tests.
+                                                       link-edge tests leave out.
 CNT_DROPS and CNT_ERRORS       Every test at its end,  As above. top2-log-full checks
                                top2-log-full           CNT_ERRORS exactly at 65,621 events.
 CNT_NONMIN and CNT_REVISED     top2-alt-same and the   A count outside the range that the
@@ -1037,7 +1070,8 @@ Credit conservation            Every test, with        A sender above R or S, a 
                                probes in               overflowed, credits not back at R
                                top2-core-reset,        and S at the end, a probe other
                                top2-reset-busy, the    than the allocation
-                               link-edge tests and
+                               link-edge tests,
+                               top2-probe-vcs and
                                the credit tests
 =============================  ======================  ====================================
 
@@ -1396,6 +1430,119 @@ and was replaced by a cover of the refund slot alone. unit-col reached no
 such cycle either, so that case rests on the proof of tx-credit. The other
 seeds and top2 tests, unit-ibuf, unit-tile and the full-size runs were not
 run on this RTL.
+
+2.10 Operations and reset audit
+-------------------------------
+
+Requirement 5 (two banks, port masks, link down mid-packet, counters and
+error log), the register port and the reset rule were audited entry by
+entry, from the checks that each test makes rather than from its name. The
+items, the entries that failed on them before the audit and the gap found
+are listed in the following table.
+
+=============================  ============================  ================================
+Item                           Entries before the audit      Gap
+=============================  ============================  ================================
+Bank swap at packet            top2-bank-swap,               A core reset while a swap waits
+boundaries with no loss        top2-adaptive-swap,           for an ordered packet
+                               top2-swap-stall,
+                               top2-swap-twice,
+                               top2-swap-down,
+                               top2-hold-window,
+                               top2-csr-bank
+Port mask in every route       top2-directed,                The cycle from which a
+                               top2-adapt-mask               PORT_MASK write routes heads
+Truncated tail with err        top2-in-down,                 The added tail, which the
+                               top2-link-edge-flit           scoreboard takes with or
+                                                             without
+Buffer space reclaimed         top2-down-refill              Packets discarded or dropped
+                                                             for an output that went down
+Per-port counters              End checks of every test,     CNT_FLITS_OUT and CNT_PKTS_OUT
+                               top2-regs,                    across output link drops
+                               top2-csr-same-cycle
+Error log                      top2-log-full, the            None
+                               top2-csr tests,
+                               top2-event-burst
+Register port                  top2-regs, the top2-csr       GNT_CAP over its field under
+                               tests                         traffic
+Core reset under traffic and   top2-core-reset,              An AXI4-Lite access cut by the
+the first cycle after it       top2-reset-busy,              reset, and the input buffer
+                               top2-csr-same-cycle           used right after it
+Port restart by link_up        top2-in-down, top2-out-down,  None
+                               the link-edge tests
+Credits held, buffered and in  Probes of one output VC per   The other output VCs
+flight equal the allocation    output in top2-core-reset,
+                               top2-reset-busy and the
+                               link-edge tests
+=============================  ============================  ================================
+
+Eight entries were added for the gaps. Their checks are listed in sections
+2.6 and 2.7, and every expected value is taken from the Interface
+Specification or the reference model. Each check was made to fail once by
+changing its expected value in a temporary build. The tests were run with
+``bash dv/tb/run.sh 2 TEST SEED`` for seeds 1 to 3 on the RTL of this
+release, and their results are listed in the following table.
+
+====================  ======  ================  ==========================================
+Entry                 Result  Cycles            Seen
+====================  ======  ================  ==========================================
+top2-reset-axi        pass    19,825 to 19,912  In each of three rounds the first-cycle
+                                                write and read taken at once and answered
+                                                at A + 2 and R + 3, BANK_CTRL 100 after
+                                                the swap that the reset cut
+top2-reset-refill     pass    4,221 to 4,243    Input up 2 cycles after the reset, tables
+                                                written by cycle 67 to 70, 512 flits taken
+                                                by cycle 879 to 882 (465 flits buffered
+                                                before the reset with seed 1)
+top2-in-down-tail     pass    9,701 to 9,749    16 packets, each with its 1 to 8 stored
+                                                flits and one added tail
+top2-out-down-refill  pass    4,975 to 5,011    64 packets for the output that went down,
+                                                6 EPOCH_DISCARD and 58 DROP_DOWN, then
+                                                512 flits taken
+top2-out-down-count   pass    5,283 to 5,488    6 or 7 flits taken while their port was
+                                                down, none counted
+top2-probe-vcs        pass    78,410 to 78,744  22 output VCs, each passing R + S after
+                                                the link drops and after the reset
+top2-csr-mask         pass    3,225 to 3,236    8 heads routed under the mask in force, 2
+                                                of them dropped as UNROUTABLE
+top2-gnt-cap-range    fail    5,692 to 5,760    a_cap of mr_col_chk in cycle A + 3 of the
+                                                write that lowers GNT_CAP from 128 to 54
+====================  ======  ================  ==========================================
+
+top2-gnt-cap-range runs random traffic with one endpoint, two local and one
+global port, and writes GNT_CAP to 18, 54, 128, 54, 255, 18, 400, 512, 1023,
+255, 10 and 54 in turn, 1,500 cycles apart. The first write that lowers the
+cap, from 128 to 54, is followed by the assertion a_cap of mr_col_chk (grant
+beyond the cap) in cycle A + 3, on outputs 1 and 3 with seed 1 and on
+outputs 1 to 3 with seeds 2 and 3, which stops the run. The Interface
+Specification, section 7.2, applies the new cap to grants from cycle A + 3
+and keeps the flits granted under the old cap granted. With the assertions
+only counted (``+verilator+error+limit+100000``), seed 1 failed a_cap in
+3,096 of 20,968 cycles, in the phases at 54, 18, 10 and 54 that follow the
+lowerings and in 6 cycles after the raises to 255 and 400, never before the
+first lowering. Every packet was still delivered or logged as the reference
+model gives. Whether the allocator or its checker breaks the rule is open,
+and the entry is a known failure (README, known issues).
+
+The following outcomes are left open by the Interface Specification and are
+not checked. Section 7.4 gives the port and VC fields of a log entry
+without saying whether DROP_DOWN and EPOCH_DISCARD name the input or the
+output, and the scoreboard takes the input port and VC for DROP_DOWN and the
+output port and VC for EPOCH_DISCARD, in the CNT_DROPS of that port. Section
+6 adds a tail when the truncation comes after the last stored flit has left,
+which top2-in-down-tail checks only with every stored flit out on the output
+link, since a flit still inside the core cannot be placed on either side of
+the truncation. A head 0 or 1 cycle after a PORT_MASK write may be routed
+under either value. Section 9 names the ready outputs as low in reset, and
+the testbench also requires bvalid and rvalid low there, as the AXI protocol
+does.
+
+The eight entries, top2-smoke, top2-core-reset, top2-reset-busy and
+top2-csr-same-cycle passed ``TEST_FILTER`` runs of
+``scripts/run_tests.sh`` with JOBS 4 and the known failure, in 49 s of wall
+time. The other entries, the unit testbenches, formal, the mutants,
+coverage, lint and the TILE_DIM 4 and 8 builds were not run for this change,
+and the cover points of the new tests were not measured.
 
 3 Full-size runs
 ================
