@@ -1478,8 +1478,9 @@ flight equal the allocation    output in top2-core-reset,
 
 Eight entries were added for the gaps. Their checks are listed in sections
 2.6 and 2.7, and every expected value is taken from the Interface
-Specification or the reference model. Each check was made to fail once by
-changing its expected value in a temporary build. The tests were run with
+Specification or the reference model. Each check of the seven entries that
+pass was made to fail once by changing its expected value in a temporary
+build. The tests were run with
 ``bash dv/tb/run.sh 2 TEST SEED`` for seeds 1 to 3 on the RTL of this
 release, and their results are listed in the following table.
 
@@ -1491,9 +1492,9 @@ top2-reset-axi        pass    19,825 to 19,912  In each of three rounds the firs
                                                 at A + 2 and R + 3, BANK_CTRL 100 after
                                                 the swap that the reset cut
 top2-reset-refill     pass    4,221 to 4,243    Input up 2 cycles after the reset, tables
-                                                written by cycle 67 to 70, 512 flits taken
-                                                by cycle 879 to 882 (465 flits buffered
-                                                before the reset with seed 1)
+                                                written 67 to 70 cycles and 512 flits
+                                                taken 879 to 882 cycles after it (465
+                                                flits buffered before it with seed 1)
 top2-in-down-tail     pass    9,701 to 9,749    16 packets, each with its 1 to 8 stored
                                                 flits and one added tail
 top2-out-down-refill  pass    4,975 to 5,011    64 packets for the output that went down,
@@ -1537,10 +1538,12 @@ under either value. Section 9 names the ready outputs as low in reset, and
 the testbench also requires bvalid and rvalid low there, as the AXI protocol
 does.
 
-The eight entries, top2-smoke, top2-core-reset, top2-reset-busy and
-top2-csr-same-cycle passed ``TEST_FILTER`` runs of
-``scripts/run_tests.sh`` with JOBS 4 and the known failure, in 49 s of wall
-time. The other entries, the unit testbenches, formal, the mutants,
+Two ``TEST_FILTER`` runs of ``scripts/run_tests.sh`` with JOBS 4 passed the
+seven other new entries each time, with top2-smoke, top2-core-reset,
+top2-reset-busy and top2-csr-same-cycle in the first run and top2-csr-bank,
+top2-in-down and top2-out-down in the second. Both reported
+top2-gnt-cap-range as a known failure and took about 50 s of wall time. The
+other entries, the unit testbenches, formal, the mutants,
 coverage, lint and the TILE_DIM 4 and 8 builds were not run for this change,
 and the cover points of the new tests were not measured.
 
