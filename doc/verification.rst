@@ -1510,6 +1510,13 @@ top2-gnt-cap-range    fail    5,692 to 5,760    a_cap of mr_col_chk in cycle A +
                                                 write that lowers GNT_CAP from 128 to 54
 ====================  ======  ================  ==========================================
 
+The seven passing entries also passed seeds 4 to 7. top2-out-down-count
+first failed with seeds 5 and 6 because a drop discarded more packets than
+the four queued events of a port hold, which section 7.4 allows, and it now
+takes the lost entries from the drop and error counters like
+top2-probe-vcs. It then passed seeds 1 to 10, with entries lost in four of
+them.
+
 top2-gnt-cap-range runs random traffic with one endpoint, two local and one
 global port, and writes GNT_CAP to 18, 54, 128, 54, 255, 18, 400, 512, 1023,
 255, 10 and 54 in turn, 1,500 cycles apart. The first write that lowers the

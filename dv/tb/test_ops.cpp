@@ -226,6 +226,10 @@ void test_out_down_count(Harness& h) {
   set_neighbor_delays(h);
   h.start();
   int P = h.P;
+
+  // The discards of one drop can pass the four queued events of a port, so
+  // lost entries are taken from the drop and error counters at the end.
+  h.allow_log_loss = true;
   for (int p = 0; p < P; ++p) h.tx[p].gap = 0.6;
   TrafficOpts o;
   o.packets_per_port = 1000000;
