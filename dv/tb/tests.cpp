@@ -79,6 +79,14 @@ void test_cong_stale_credit(Harness& h);
 void test_vc_block(Harness& h);
 void test_adapt_no_level(Harness& h);
 void test_adapt_hyst_edge(Harness& h);
+void test_reset_axi(Harness& h);
+void test_reset_refill(Harness& h);
+void test_in_down_tail(Harness& h);
+void test_out_down_refill(Harness& h);
+void test_out_down_count(Harness& h);
+void test_gnt_cap_range(Harness& h);
+void test_csr_mask(Harness& h);
+void test_probe_vcs(Harness& h);
 
 namespace {
 
@@ -158,6 +166,14 @@ const Entry kTests[] = {
     {"vc-block", test_vc_block},
     {"adapt-no-level", test_adapt_no_level},
     {"adapt-hyst-edge", test_adapt_hyst_edge},
+    {"reset-axi", test_reset_axi},
+    {"reset-refill", test_reset_refill},
+    {"in-down-tail", test_in_down_tail},
+    {"out-down-refill", test_out_down_refill},
+    {"out-down-count", test_out_down_count},
+    {"gnt-cap-range", test_gnt_cap_range},
+    {"csr-mask", test_csr_mask},
+    {"probe-vcs", test_probe_vcs},
 };
 
 }  // namespace
