@@ -784,6 +784,22 @@ cycle. An event that finds four earlier events of its port still queued
 for the log is lost and counted like an entry that meets a full log.
 ERRLOG_DATA reads as zero when the log is empty.
 
+The port and VC that an entry names are listed below. The same port counts
+the event in CNT_DROPS or CNT_ERRORS (section 7.3).
+
+=================  ==========================  ==============================
+Codes              Port                        VC
+=================  ==========================  ==============================
+1 to 7, 13         Input                       in_vc of the flit, or of the
+                                               truncated packet for 6 and 7
+8, 9, 10           Input of the packet         in_vc of the packet
+11                 Output of the packet        Output VC of the packet
+12                 Port whose in_cr brought    in_cr_vc of the message, also
+                   the credits                 for the shared pool, or the
+                                               output VC of the packet whose
+                                               refund overflowed
+=================  ==========================  ==============================
+
 The cycles from the cause of an event on the pins to the first read that
 shows it are listed in the following table, for an event that meets no other
 event on its way. A read accepted in the given cycle or later shows the
