@@ -529,8 +529,8 @@ buffered flits plus credits     that overflows drops its whole packet.
 not yet returned equal the      Code POOL_OVF.
 pool's allocation, or while
 the buffer is full)
-Input link down with a packet   The packet ends short with err on a tail
-open                            that the core adds. Code TRUNC_DOWN.
+Input link down with a packet   The packet ends short with err, on a tail
+open                            chosen as below. Code TRUNC_DOWN.
 Mid-packet timeout (RX_TIMEOUT  As for link down. Later flits of that packet
 cycles with no flit of an open  are strays. Code TRUNC_TIMEOUT.
 packet)
@@ -548,8 +548,37 @@ Credits beyond 512              The counter stays at 512. Code CREDIT_OVF.
 
 A packet that ends short has fewer flits than its length field gives. The
 core never pads it. The last flit that leaves is its tail and carries err.
-When the truncation happens after the last stored flit has left, the tail is
-an added flit with all data bits zero.
+
+A packet that is ended without a stored tail (its input link goes down, it
+times out, the next head of its VC arrives, or the flit that would be its
+tail overflows its pool) is truncated at the last flit that the core stored.
+When that flit has not yet been read out of the input buffer, it becomes the
+tail. When it has, an added flit with all data bits zero follows it as the
+tail. The input buffer reads a packet out from the cycle in which the packet
+is granted its output, the stored flits one per cycle and later flits as
+they arrive, whether or not out_ready takes them on the output link.
+
+Let T be the cycle in which link_up is first seen low, the timeout is
+reached, the next head is taken on in_valid, or the overflowing flit is
+taken. The outcome then follows from the pins in two cases.
+
+- The tail is an added flit when the packet's head was offered on out_valid
+  in cycle T or earlier, also when out_ready has not taken it.
+- The last stored flit is the tail when the packet cannot be granted before
+  cycle T + 3, for example because the credits that it needs at its output
+  (section 4.2) arrive on in_cr in cycle T + 2 or later.
+
+Otherwise the outcome depends on the cycle of the grant, which has no fixed
+distance from the pins.
+
+The first case has one exception, for a packet ended by the next head or by
+an overflowing flit. Intake holds a stored head for one cycle when it ends
+an open packet of its VC, or when a truncation of its VC has not yet been
+carried out (at the earliest in the cycle after its cause, and one VC per
+cycle). Every stored flit that follows in consecutive cycles is then held as
+well, until a cycle takes no stored flit. When the flit taken in cycle T - 1
+is held in this way and belongs to the packet being ended, that flit becomes
+the tail.
 
 7 Registers
 ===========
