@@ -155,7 +155,9 @@ advertises the free space of every pool: R minus the flits of that VC's
 reserve still buffered, and S minus the shared flits still buffered. The sum
 of credits held by the neighbor, credits and flits in flight, flits buffered
 and credits not yet returned then equals R for every VC reserve and S for
-the shared pool.
+the shared pool. The first credits of the advertisement leave on out_cr in
+cycle U + 4, where U is the cycle in which link_up is first seen high, and
+a message follows in every cycle until every pool has been advertised.
 
 4.2 Send side
 -------------
@@ -174,9 +176,10 @@ logged. A message with in_cr_count of 0 changes no counter.
 --------------
 
 In reset every link_reset output is asserted. After reset, link_reset[p]
-stays asserted until link_up[p] has been seen low, so both ends of every link
-retrain. Port p is up from the cycle link_up[p] is seen high after that until
-the cycle it is seen low. While a port is down its input takes no flits, its
+stays asserted until link_up[p] has been seen low in a cycle in which rst_n
+is high, and falls in the next cycle, so both ends of every link retrain.
+Port p is up from the cycle link_up[p] is seen high after that until the
+cycle it is seen low. While a port is down its input takes no flits, its
 credit counters are zero and it returns no credits. Flits and credits that
 arrive while the port is down are ignored. A credit message that arrives in
 the cycle in which link_up is first seen high counts. Because out_cr is
@@ -931,13 +934,32 @@ nonzero field goes out with the first message.
 =======
 
 The core has one clock domain and one reset, so a reset always resets the
-whole core. While rst_n is low no port takes a transfer: no flit is taken, no
-credit is returned or counted, out_valid and out_cr_valid are low, every
-link_reset is high, and the AXI4-Lite ready outputs are low. Every register
-returns to its reset value, every buffer is emptied and every table keeps
-undefined contents. In the first cycle after rst_n rises the AXI4-Lite slave
-takes a read and a write. A flit in that cycle is ignored, because every port is down
-until its link_up has been seen low and then high.
+whole core. rst_n is sampled at the rising edge of clk, and one cycle low is
+enough. Every register takes its reset value at the first edge at which
+rst_n is low, and no start-up sequence follows, so a longer reset changes
+nothing.
+
+While rst_n is low no port takes a transfer: no flit is taken, no credit is
+returned or counted, and every link_reset is high. out_valid, out_cr_valid
+and the AXI4-Lite outputs s_axi_awready, s_axi_wready, s_axi_arready,
+s_axi_bvalid and s_axi_rvalid are low in every cycle in which rst_n is low,
+the first included. irq is driven from a register and is low from the
+second cycle of reset. Every register returns to its reset value, every
+buffer is emptied and every table keeps undefined contents.
+
+An AXI4-Lite access that is under way when rst_n falls is abandoned. Its
+response is never given, a write address or data or a read address already
+taken is discarded, and a write that was accepted leaves every register at
+its reset value. The master must drive its valid outputs low during reset,
+as AXI requires, and issue the access again after it.
+
+Let R be the first cycle in which rst_n is high again. The AXI4-Lite slave
+takes a read and a write in cycle R, and the input buffers are empty and
+usable from the cycle in which their ports come up. A port comes up as in
+section 4.3, at the earliest in cycle R + 1 when link_up is low in cycle R
+and high in cycle R + 1, and then advertises its credits as in section 4.1.
+A flit in cycle R is ignored, because every port is down until its link_up
+has been seen low and then high.
 
 10 Ordering and conflicts
 =========================
