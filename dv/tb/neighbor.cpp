@@ -305,7 +305,10 @@ void Receiver::drive(PortDrive& d, bool core_up) {
 }
 
 void Receiver::drive_credits(PortDrive& d, bool core_up) {
-  d.out_ready = ready_fn ? ready_fn(g_cycle) : !rng_->chance(stall);
+  // The random stall acts beside ready_fn, so a test can use both.
+  bool ready = !ready_fn || ready_fn(g_cycle);
+  bool stalled = rng_->chance(stall);
+  d.out_ready = ready && !stalled;
   d.cr_valid = false;
   d.cr_vc = uint8_t(rng_->range(0, 7));
   d.cr_pool = rng_->chance(0.5);
