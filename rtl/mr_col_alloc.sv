@@ -281,9 +281,9 @@ module mr_col_alloc
       shared_two[v] = s1_shared_two_q[v]
           & (!shared_hit | (s1_shared_two_spare_q[v] >= charge_flits_q));
 
-      fit_one[v] = (res_one[v] | shared_one[v]) & (HEADROOM_BITS'(s1_one_q[v]) <= room_q);
-      fit_two[v] = s1_two_ok_q[v] & (res_two[v] | shared_two[v])
-          & (HEADROOM_BITS'(s1_two_q[v]) <= room_q);
+      fit_one[v] = (res_one[v] | shared_one[v]) & ($signed(HEADROOM_BITS'(s1_one_q[v])) <= room_q);
+      fit_two[v] = s1_two_ok_q[v] & (res_two[v] | shared_two[v]) &
+          ($signed(HEADROOM_BITS'(s1_two_q[v])) <= room_q);
       pick_flits[v] = fit_two[v] ? s1_two_q[v] : s1_one_q[v];
 
       grant_req[v] = s1_valid_q[v] & ~kill[v] & old_clear & (fit_one[v] | fit_two[v]);
@@ -481,7 +481,9 @@ module mr_col_alloc
   // --------------------------------------------------------------------------
   // Cap on granted and unsent flits
   // --------------------------------------------------------------------------
-  // The headroom is kept in a register so that stage 2 only compares.
+  // The headroom is kept in a register so that stage 2 only compares. It is
+  // negative while a lowered GNT_CAP is below the unsent flits, so the
+  // compares of stage 2 must be signed.
   logic [CREDIT_BITS-1:0] cap;
   logic [UNSENT_BITS-1:0] unsent_next;
 
