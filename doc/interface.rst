@@ -705,8 +705,12 @@ RX_TIMEOUT       An open packet times out in the first cycle in which the
 REROUTE_TIMEOUT  A waiting request whose wait already reaches a lower value
                  is denied as if it had just reached it. A higher value lets
                  a request wait on.
-GNT_CAP          Grants use the new cap from cycle A + 3. Flits granted
-                 under the old cap stay granted.
+GNT_CAP          An output is granted a packet only while its granted and
+                 unsent flits plus the flits of the grant do not exceed the
+                 cap in force. Grants use the new cap from cycle A + 3.
+                 Flits granted before a lowering stay granted, so the
+                 granted and unsent flits can stay above the new cap until
+                 they leave, and the output is granted nothing meanwhile.
 LFSR_SEED        Every input's LFSR holds the seed in cycle A + 3.
 CONG_CTRL 15:0   Each port compares the interval in force with the cycles
                  since its last message, in every cycle.
