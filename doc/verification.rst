@@ -332,8 +332,7 @@ mr_csr rows come up.
 A failing test that stays in a list is named in ``dv/known_failures.txt``
 with its reason. It is reported as known-fail and does not fail the run, and
 a listed test that passes is reported as removable. An entry of the file
-without a reason fails the run. It holds top2-gnt-cap-range in this
-release (section 2.11).
+without a reason fails the run. It holds no entry in this release.
 top2-window-deny was listed while packets held back by four requests that
 are never denied could not be moved, and it passes on seeds 1 to 3 since the
 move without a request (the Microarchitecture document, section 3.5).
@@ -1630,9 +1629,9 @@ flight equal the allocation    output in top2-core-reset,
 
 Eight entries were added for the gaps. Their checks are listed in sections
 2.6 and 2.7, and every expected value is taken from the Interface
-Specification or the reference model. Each check of the seven entries that
-pass was made to fail once by changing its expected value in a temporary
-build. The tests were run with
+Specification or the reference model. Each check of the seven entries other
+than top2-gnt-cap-range was made to fail once by changing its expected
+value in a temporary build. The tests were run with
 ``bash dv/tb/run.sh 2 TEST SEED`` for seeds 1 to 3 on the RTL of this
 release, and their results are listed in the following table.
 
@@ -1658,11 +1657,11 @@ top2-probe-vcs        pass    78,410 to 78,744  22 output VCs, each passing R + 
                                                 the link drops and after the reset
 top2-csr-mask         pass    3,225 to 3,236    8 heads routed under the mask in force, 2
                                                 of them dropped as UNROUTABLE
-top2-gnt-cap-range    fail    5,692 to 5,760    a_cap of mr_col_chk in cycle A + 3 of the
-                                                write that lowers GNT_CAP from 128 to 54
+top2-gnt-cap-range    pass    20,602 to 20,839  Every grant within the cap in force across
+                                                the 12 writes, 13,188 to 13,295 packets
 ====================  ======  ================  ==========================================
 
-The seven passing entries also passed seeds 4 to 7. top2-out-down-count
+These seven entries also passed seeds 4 to 7. top2-out-down-count
 first failed with seeds 5 and 6 because a drop discarded more packets than
 the four queued events of a port hold, which section 7.4 allows, and it now
 takes the lost entries from the drop and error counters like
@@ -1671,18 +1670,20 @@ them.
 
 top2-gnt-cap-range runs random traffic with one endpoint, two local and one
 global port, and writes GNT_CAP to 18, 54, 128, 54, 255, 18, 400, 512, 1023,
-255, 10 and 54 in turn, 1,500 cycles apart. The first write that lowers the
-cap, from 128 to 54, is followed by the assertion a_cap of mr_col_chk (grant
-beyond the cap) in cycle A + 3, on outputs 1 and 3 with seed 1 and on
-outputs 1 to 3 with seeds 2 and 3, which stops the run. The Interface
-Specification, section 7.2, applies the new cap to grants from cycle A + 3
-and keeps the flits granted under the old cap granted. With the assertions
-only counted (``+verilator+error+limit+100000``), seed 1 failed a_cap in
-3,096 of 20,968 cycles, in the phases at 54, 18, 10 and 54 that follow the
-lowerings and in 6 cycles after the raises to 255 and 400, never before the
-first lowering. Every packet was still delivered or logged as the reference
-model gives. Whether the allocator or its checker breaks the rule is open,
-and the entry is a known failure (README, known issues).
+255, 10 and 54 in turn, 1,500 cycles apart. It first failed a_cap of
+mr_col_chk (grant beyond the cap) in cycle A + 3 of the write that lowers
+the cap from 128 to 54, and in every later phase in which the granted and
+unsent flits stood above the cap. The headroom register of mr_col_alloc is
+negative in that case, and stage 2 compared it with the flits of a pick as
+an unsigned number, so every pick fitted. The two compares are now signed,
+which changes nothing while the headroom is not negative. With the unsigned
+compares put back in a copy of the tree, a_cap failed again in cycles
+5,760, 5,692 and 5,712 for seeds 1 to 3. Seeds 4 to 6 also passed. Seed 7
+stops on the ordered flow check of the scoreboard in cycle 3,531, with the
+unsigned compares as well, because two ordered packets of one flow that
+entered input 3 on VCs 0 and 3 left out of order. Section 10 of the
+Interface Specification leaves such packets unordered, but the scoreboard
+keys its flows without the input VC.
 
 The following outcomes are left open by the Interface Specification and are
 not checked. Section 7.4 gives the port and VC fields of a log entry

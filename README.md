@@ -118,7 +118,6 @@ Every item below is open.
 | Order check skips moved packets | A packet moved to its alternate leaves with the same routing state and VC as one routed Valiant at its head, so the scoreboard can tell them apart only by time. A head that leaves within REROUTE_TIMEOUT cycles of entering, or while REROUTE_TIMEOUT is 0, has not moved and keeps its order. The order of a pair is not checked when the older packet leaves on a Valiant route later than that. Ordered packets are always checked (the Interface Specification, section 10). |
 | Age arbiter wait bound is 2 (N - 1) grants | A requester served once reaches the saturated age again and wins the tie on the round-robin pointer. The bound N - 1 holds only once the waiting age has saturated (the Microarchitecture document, section 10.1). |
 | Tile wait bounds proved at TILE_DIM 2 only | The claim rule of the tile switch, the claimant wait SWITCH_WAIT and the lane bounds are proved at TILE_DIM 2 with 2-bit ages and only simulated at 4 and 8. The proof counts the claimant wait in starts of other packets, and its bound in cycles is checked by a_switch_wait in simulation (the Microarchitecture document, sections 3.7 and 10.3). |
-| GNT_CAP lowered under traffic | A write that lowers GNT_CAP while packets flow trips the bound checker a_cap of mr_col (grant beyond the cap) in cycle A + 3 and in later cycles, so top2-gnt-cap-range fails. With the assertions only counted, every packet was delivered or logged (the Verification document, section 2.11). |
 | One mutant waived | M24 would need the route pipeline and mr_ibuf in one proof (the Verification document, section 6). |
 | Unordered packets behind held ordered packets | Eight ordered packets held across a bank swap fill the window of their input VC, and later packets of that VC wait as long as out_ready holds the old output. top2-hold-window shows the wait (the Design Review, section 3, O3). |
 | One Valiant candidate while a slot holds the destination group | A prefetched Valiant slot that draws the destination group is never costed, so it keeps that group for as long as the input sends adaptive heads only to that group, and those heads get one Valiant candidate instead of two (the Interface Specification, section 5.7). The adaptive targets are met, but hot-spot traffic to one group loses half of its Valiant choices. Counting a slot as costed whenever an adaptive head sees it would refill it. |
