@@ -139,8 +139,9 @@ void check_match(const SwitchCfg& cfg, const char* name, int in_port, int in_vc,
 // ----------------------------------------------------------------------------
 // Scoreboard cases
 // ----------------------------------------------------------------------------
-// One-flit packets from endpoint input 0 of the adaptive switch below, with
-// the errors the scoreboard raises counted and not printed.
+// One-flit packets into the adaptive switch below, from endpoint input 0
+// unless a case names another input VC, with the errors the scoreboard
+// raises counted and not printed.
 class Board {
  public:
   explicit Board(const SwitchCfg& c) : cfg_(c), sb_(&cfg_) {
@@ -148,15 +149,18 @@ class Board {
     for (int p = 0; p < cfg_.num_ports; ++p) sb_.set_port_down(p, false);
   }
 
-  void send(uint32_t id, Header h, uint64_t cycle) {
+  void send(uint32_t id, Header h, uint64_t cycle, int in_port = 0, int in_vc = 0) {
     g_cycle = cycle;
     TxPacket p;
     p.id = id;
-    p.flits.push_back(flit(id, h, 0));
+    p.vc = in_vc;
+    p.flits.push_back(flit(id, h, in_vc));
     p.sent = 1;
-    sb_.head_sent(p, 0);
-    sb_.packet_sent(p, 0, false);
+    sb_.head_sent(p, in_port);
+    sb_.packet_sent(p, in_port, false);
   }
+
+  void swap_window(bool on) { sb_.set_swap_window(on); }
 
   int leave(uint32_t id, Header out, int port, int vc, uint64_t cycle) {
     g_cycle = cycle;
@@ -344,6 +348,55 @@ int scoreboard_cases(const SwitchCfg& c) {
     }
   }
   n += 3;
+
+  // Ordered flows are kept in order per input VC only. Endpoint 0 is on
+  // port 0 in bank 0 and on port 7 in bank 1.
+  Header flow = hd(0, 2, 0);
+  flow.ordered = 1;
+  flow.src_group = 7;
+  flow.src_switch = 2;
+  flow.src_endpoint = 11;
+  flow.length = 0;
+  SwitchCfg swapped = c;
+  swapped.bank[1] = c.bank[0];
+  swapped.bank[1].ep[0] = PortEntry{7, true, true};
+  {
+    Board b(c);
+    b.send(1, flow, 100, 1, 0);
+    b.send(2, flow, 101, 1, 0);
+    int raised = b.leave(1, flow, 0, 0, 130) + b.leave(2, flow, 0, 0, 131);
+    expect_errors("ordered flow of one input VC in order", raised, false);
+  }
+  {
+    Board b(c);
+    b.send(1, flow, 100, 1, 0);
+    b.send(2, flow, 101, 1, 0);
+    b.leave(2, flow, 0, 0, 130);
+    expect_errors("ordered flow of one input VC passed", b.leave(1, flow, 0, 0, 131), true);
+  }
+  {
+    Board b(swapped);
+    b.swap_window(true);
+    b.send(1, flow, 100, 1, 0);
+    b.send(2, flow, 101, 1, 0);
+    b.leave(2, flow, 7, 0, 130);
+    expect_errors("ordered flow passed across outputs", b.leave(1, flow, 0, 0, 131), true);
+  }
+  {
+    Board b(c);
+    b.send(1, flow, 100, 1, 0);
+    b.send(2, flow, 101, 1, 3);
+    b.leave(2, flow, 0, 0, 130);
+    expect_errors("ordered flow on two input VCs passed", b.leave(1, flow, 0, 0, 131), false);
+  }
+  {
+    Board b(c);
+    b.send(1, flow, 100, 1, 0);
+    b.send(2, flow, 101, 4, 0);
+    b.leave(2, flow, 0, 0, 130);
+    expect_errors("ordered flow on two inputs passed", b.leave(1, flow, 0, 0, 131), false);
+  }
+  n += 5;
   return n;
 }
 

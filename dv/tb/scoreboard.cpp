@@ -375,15 +375,18 @@ void Scoreboard::flit_out(int port, const Flit& f) {
     youngest = std::max(youngest, e.seq);
 
     // ordered flows
+    // The core orders a flow only within one input VC, so the input port
+    // and VC are part of the key.
     Header h = Header::unpack(e.header);
     if (h.ordered) {
-      std::vector<uint32_t> flow = {h.src_group, h.src_switch, h.src_endpoint, h.dst_group,
+      std::vector<uint32_t> flow = {uint32_t(e.in_port), uint32_t(e.in_vc), h.src_group,
+                                    h.src_switch, h.src_endpoint, h.dst_group,
                                     h.dst_switch, h.dst_endpoint, h.cls};
-      auto fl = flow_last_.find(flow);
-      if (fl != flow_last_.end() && fl->second > e.seq)
-        error("out %d: ordered %s overtakes a packet sent before it in its flow", port,
-              pkt_str(e).c_str());
-      flow_last_[flow] = e.seq;
+      FlowLast& last = flow_last_[flow];
+      if (last.seq > e.seq)
+        error("out %d: ordered %s leaves after pkt %u, sent after it in its flow", port,
+              pkt_str(e).c_str(), last.id);
+      if (e.seq > last.seq) last = {e.seq, e.id};
     }
 
     e.rx_state = kRxOpen;

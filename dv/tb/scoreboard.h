@@ -189,7 +189,12 @@ class Scoreboard {
   uint64_t valiant_soon_ = 0;
   uint64_t valiant_late_ = 0;
   uint64_t passed_as_move_ = 0;
-  std::map<std::vector<uint32_t>, uint64_t> flow_last_;
+  // youngest ordered packet that has left, per flow and input VC
+  struct FlowLast {
+    uint64_t seq = 0;
+    uint32_t id = 0;
+  };
+  std::map<std::vector<uint32_t>, FlowLast> flow_last_;
   std::vector<reg::LogEntry> extra_events_;
   std::vector<reg::LogEntry> shape_events_;
   std::vector<Expect> unresolved_;
