@@ -52,17 +52,22 @@ Move to the alternate         REROUTE_TIMEOUT is 0, or the head leaves no
 ============================  ==============================================
 
 For each packet the scoreboard uses every value of ADAPT_BIAS, ADAPT_HYST
-and REROUTE_TIMEOUT that may have applied between the cycle its head
-entered and the cycle it left, with the old value of a write counted until
-the write response. A head that is not delivered may be dropped for a
-Valiant candidate with no legal level only when the costs let it choose that
+and REROUTE_TIMEOUT that may have applied between the cycle its head entered
+and the cycle it left, with the old value of a write counted until the write
+response. A head that is not delivered may be dropped for a Valiant
+candidate with no legal level only when the costs let it choose that
 candidate, because an alternate is kept only with a legal level. Of two
 packets of one input VC that leave on one output VC, the older must not
 leave after the younger unless it left on a Valiant route and may have
-moved. CNT_NONMIN of an input must be at least the number of its packets
-that left on a Valiant route and at most that number plus its packets not
-delivered that had a Valiant route, and CNT_REVISED likewise for Valiant
-routes taken at the first local hop.
+moved. Ordered packets are also checked across outputs and output VCs. Of
+two ordered packets with the same source, destination and class that enter
+on one input VC (one input port and one in_vc), the older must leave first.
+Ordered packets of one flow that enter on different input VCs or different
+inputs are not compared, because the Interface Specification, section 10,
+leaves their order free. CNT_NONMIN of an input must be at least the number
+of its packets that left on a Valiant route and at most that number plus its
+packets not delivered that had a Valiant route, and CNT_REVISED likewise for
+Valiant routes taken at the first local hop.
 
 With these rules ``make test`` with TEST_FILTER ``^(top2-|tb-model$)`` and
 JOBS 3 passed build-td2, all 59 top2 entries and tb-model. Over the top2
@@ -747,7 +752,7 @@ never the source or           adaptive entry            GROUP_COUNT, or a packet
 destination group                                       with fewer than 3 groups
 Ordered packets on the        top2-ordered-adaptive,    An ordered packet leaves on a Valiant
 deterministic minimal route   top2-adapt-once,          route or another port, or overtakes an
-                              scoreboard                earlier packet of its flow
+                              scoreboard                earlier packet of its flow and input VC
 Congestion broadcast at most  top2-cong-stale,          A head that enters 2 or more cycles
 4 cycles stale                top2-cong-stale-credit,   after the neighbor's field message stays
                               top2-cong-field           minimal or after a credit message goes
@@ -784,7 +789,8 @@ Every packet leaves exactly   Scoreboard                A second departure, a pa
 once, contiguous on one VC                              delivered and not explained by a log
                                                         entry, or a change of VC inside a packet
 Ordered packets in order per  Scoreboard, the swap      An ordered packet overtakes an earlier
-source and destination        entries                   packet of its flow
+source, destination, class    entries                   packet of its flow that entered on the
+and input VC                                            same input VC
 Credits held, flits buffered  Harness and neighbors,    A sender holds more than R or S, a
 and in flight equal the       top2-random,              neighbor receives more than it
 allocation                    top2-credit-race,         advertised, credits are not back at the
@@ -879,9 +885,6 @@ The following limits remain.
     DROP_DOWN and EPOCH_DISCARD as outcomes after the port is up again.
   - While a test marks a bank swap as near, every head may be routed by
     either bank.
-
-  The ordered flow check is stricter than section 10, because it compares
-  packets of a flow that enter on different inputs as well.
 
 The new entries were run with ``dv/tb/run.sh 2 TEST SEED`` for seeds 1 to
 3, and all passed. ``make test`` with TEST_FILTER ``^top2-`` and JOBS 3
@@ -1679,11 +1682,35 @@ an unsigned number, so every pick fitted. The two compares are now signed,
 which changes nothing while the headroom is not negative. With the unsigned
 compares put back in a copy of the tree, a_cap failed again in cycles
 5,760, 5,692 and 5,712 for seeds 1 to 3. Seeds 4 to 6 also passed. Seed 7
-stops on the ordered flow check of the scoreboard in cycle 3,531, with the
-unsigned compares as well, because two ordered packets of one flow that
-entered input 3 on VCs 0 and 3 left out of order. Section 10 of the
-Interface Specification leaves such packets unordered, but the scoreboard
-keys its flows without the input VC.
+first stopped on the ordered flow check of the scoreboard in cycle 3,531,
+with the unsigned compares as well. The two packets (1393 and 1710) had one
+source, destination and class but entered input 3 on VCs 0 and 3, and
+section 10 of the Interface Specification leaves the order of such packets
+free. The scoreboard keyed its flows without the input port and VC, and the
+key now holds both (section 1.1). Seeds 1 to 10 then passed, each in 20,528
+to 20,898 cycles with 13,188 to 13,508 packets.
+
+The random stimulus (``TrafficGen`` and ``packet_on`` in
+``dv/tb/test_lib.cpp``) picks the input VC level of each packet from the
+routes that deliver and draws the source group on local and global inputs,
+so an ordered flow sometimes enters one input on two VCs. A temporary copy
+of the testbench counted 2 to 8 such packets among about 4,000 ordered heads
+in each of seeds 1 to 10 of top2-gnt-cap-range and 0 or 1 in seeds 1 to 3
+of top2-random. Only the pair of seed 7 left out of order. The directed
+ordered flows of the swap, window, VC block and credit probe tests each
+stay on one input VC, and no test expects the flow check to fire, so no
+test depends on the old key. A run in which the new key flags a pair also
+failed with the old key, so a run that passed before still passes. The same
+copy, with a planted fault that holds back an ordered packet until a
+younger packet of its flow and input VC has left, stopped on the flow check
+in cycle 2,443 of seed 7 and in cycle 2,153 of top2-random seed 1.
+``dv/tb/model_test.sh`` has cases for a pair on one input VC, a pair moved
+across outputs by a swap and pairs on two input VCs and on two inputs.
+With the new key, tb-model passed its 117 cases, and top2-random with seeds
+1 to 3 and top2-bank-swap, top2-swap-stall, top2-swap-twice, top2-swap-down,
+top2-age-order, top2-ordered-adaptive and top2-adaptive-swap with seed 1
+passed, run with the plusargs of ``dv/tb/run.sh 2 TEST SEED`` on the build
+of ``dv/tb/build.sh 2``. The other entries were not run for this change.
 
 The following outcomes are left open by the Interface Specification and are
 not checked. Section 7.4 gives the port and VC fields of a log entry
