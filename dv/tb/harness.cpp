@@ -139,7 +139,7 @@ void Harness::reset(int cycles) {
   log_data_.reset();
   log_pop_.reset();
   cfg.selected = 0;
-  run(uint64_t(std::max(cycles - 1, 1)));
+  run(uint64_t(std::max(cycles - 1, 0)));
   rst_n = true;
   reset_cycles_ = 0;
   last_progress = cycle;

@@ -30,6 +30,8 @@ class Harness {
   bool axi_manual = false;
   AxiDrive axi_pins;
   const AxiSense& axi_seen() const { return asen_; }
+  // core outputs of one port seen in the last cycle
+  const PortSense& port_seen(int port) const { return sen_[size_t(port)]; }
   int P;
   int tile;
   Rng rng;

@@ -11,6 +11,13 @@ namespace tb {
 // Link layer
 // ----------------------------------------------------------------------------
 void LinkModel::drive(uint64_t cycle) {
+  int forced = pin ? pin(cycle) : -1;
+  if (forced >= 0) {
+    up = forced != 0;
+    low_count_ = 0;
+    high_count_ = 0;
+    return;
+  }
   if (hold_down || cycle < down_until) {
     up = false;
     low_count_ = 0;

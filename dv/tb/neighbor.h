@@ -26,6 +26,8 @@ class LinkModel {
   int train = 8;
   bool hold_down = false;
   uint64_t down_until = 0;
+  // link_up driven by the test in the cycles where this returns 0 or 1
+  std::function<int(uint64_t)> pin;
 
   bool up = false;
   // core view: up from link_up high after it was seen low out of reset
