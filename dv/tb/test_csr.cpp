@@ -2370,6 +2370,294 @@ void test_reset_axi(Harness& h) {
 }
 
 // ----------------------------------------------------------------------------
+// One-cycle core reset under traffic
+// ----------------------------------------------------------------------------
+// Link_up of each port from the reset cycle Z on, as levels from Z to the
+// cycle in which it is high for good. The first index from R = Z + 1 with
+// link_up low is the cycle after which link_reset must fall.
+struct LinkPlan {
+  std::vector<int> levels;
+  uint64_t low_at = 0;
+  uint64_t up_at = 0;
+};
+
+// 0: low in R, up in R + 1. 1: low in Z and high in R, which the core must
+// not sample, then low in R + 1 and up in R + 2. 2: high for a few cycles
+// after the reset, then low. 3: low from Z on for a few cycles.
+static LinkPlan link_plan(Harness& h, int shape, uint64_t z) {
+  LinkPlan lp;
+  std::vector<int>& v = lp.levels;
+  switch (shape) {
+    case 0:
+      v = {h.rng.range(0, 1), 0};
+      break;
+    case 1:
+      v = {0, 1, 0};
+      break;
+    case 2:
+      v.assign(size_t(1 + h.rng.range(1, 6)), 1);
+      v.insert(v.end(), size_t(h.rng.range(1, 8)), 0);
+      break;
+    default:
+      v.assign(size_t(1 + h.rng.range(2, 10)), 0);
+      break;
+  }
+  v.push_back(1);
+  for (size_t i = 1; i < v.size(); ++i)
+    if (!v[i]) {
+      lp.low_at = z + i;
+      break;
+    }
+  lp.up_at = z + v.size() - 1;
+  return lp;
+}
+
+static Flit offered_flit(Harness& h, int port) {
+  TxPacket p = eject_packet(h, port, h.rng.range(0, h.P - 1), h.rng.range(0, 1), 0);
+  Flit f = p.flits[0];
+  f.pool = h.rng.chance(0.5);
+  return f;
+}
+
+// The core is reset for the single cycle Z under traffic, with irq high and
+// a register access under way, and R = Z + 1 (interface sections 4.3 and 9).
+// In Z every out_valid, out_cr_valid and AXI4-Lite ready and valid output
+// must be low and every link_reset high, and irq must be low from R on. A
+// write and a read raised in R must be taken in R. The read returns the reset
+// value of a register written before the reset, and the write sets
+// PORT_CREDIT of a port that is not yet up, to be used at its link-up
+// (section 7.3). In round 0 the access is cut in the cycle after it is
+// taken, and in round 1 with both responses held. Each port drives link_up
+// in one of the shapes of link_plan and is offered a flit and a credit
+// message in every cycle in which it is down. link_reset must fall the cycle
+// after link_up is first seen low from R on, and every input must then
+// advertise its pools as AdvertWatch checks, with R + 1 the earliest link-up.
+// Traffic, the credit probe of every output and the end checks follow.
+void test_reset_pulse(Harness& h) {
+  int P = h.P;
+  config_switch(h, kAllEndpoints);
+  set_neighbor_delays(h);
+  h.start();
+
+  TrafficOpts o;
+  o.packets_per_port = 1000000;
+  o.queue_depth = 4;
+  TrafficGen gen(h, o);
+  bool running = false;
+  bool watch = false;
+  uint64_t z = 0;
+  std::vector<LinkPlan> plan(static_cast<size_t>(P));
+  std::vector<std::unique_ptr<AdvertWatch>> adv(static_cast<size_t>(P));
+  int irq_high = 0;
+  std::vector<int> reset_wrong(size_t(P), 0);
+  h.hooks.push_back([&] {
+    if (running) gen.tick();
+    if (!watch) return;
+    uint64_t c = h.cycle;
+
+    // offered while the port is down
+    for (int p = 0; p < P; ++p) {
+      if (c + 1 >= plan[size_t(p)].up_at) continue;
+      h.tx[p].raw = offered_flit(h, p);
+      h.rx[p].schedule({c + 1, h.rng.range(0, 7), h.rng.range(0, 1), h.rng.range(1, 15), false});
+    }
+
+    // reset cycle
+    if (c == z) {
+      for (int p = 0; p < P; ++p) {
+        const PortSense& s = h.port_seen(p);
+        if (s.out_valid != false)
+          error("reset cycle: out_valid[%d] high, expected low (interface section 9)", p);
+        if (s.cr_valid != false)
+          error("reset cycle: out_cr_valid[%d] high, expected low (interface section 9)", p);
+        if (s.link_reset != true)
+          error("reset cycle: link_reset[%d] low, expected high (interface sections 4.3 and 9)",
+                p);
+      }
+      const AxiSense& a = h.axi_seen();
+      bool any = a.awready || a.wready || a.arready || a.bvalid || a.rvalid;
+      if (any != false)
+        error("reset cycle: awready %d wready %d arready %d bvalid %d rvalid %d, expected all "
+              "low (interface section 9)",
+              a.awready, a.wready, a.arready, a.bvalid, a.rvalid);
+    }
+
+    // after the reset
+    if (c > z && h.irq() != false && !irq_high++)
+      error("irq high in cycle R + %llu, expected low from R on (interface section 9)",
+            (unsigned long long)(c - z - 1));
+    for (int p = 0; p < P; ++p) {
+      bool want = c <= plan[size_t(p)].low_at;
+      if (h.port_seen(p).link_reset != want && !reset_wrong[size_t(p)]++)
+        error("port %d: link_reset %s in cycle R + %lld, expected %s, with link_up first seen "
+              "low from R on in R + %llu (interface section 4.3)",
+              p, want ? "low" : "high", (long long)(c - z - 1), want ? "high" : "low",
+              (unsigned long long)(plan[size_t(p)].low_at - z - 1));
+      if (adv[size_t(p)]) adv[size_t(p)]->tick();
+    }
+  });
+
+  for (int round = 0; round < 2; ++round) {
+    // registers away from their reset values, irq raised by a bad head
+    h.write_ok(reg::kGntCap, 0x50);
+    h.write_ok(reg::kRxTimeout, 0x900);
+    TxPacket bad = eject_packet(h, 0, 1 % P, 1, 0);
+    bad.vc = 0;
+    h.send(0, std::move(bad));
+    h.run_until([&] { return h.tx[0].idle(); }, 2000, "bad head sent");
+    h.run(40);
+    h.write_ok(reg::kIrqEnable, 1);
+    h.run(4);
+    if (!h.irq()) error("testbench: irq low before the reset with an entry in the log");
+
+    // traffic, and an access under way
+    running = true;
+    h.run(600);
+    {
+      PinAxi a(h);
+      uint64_t t = h.cycle;
+      PinOpPtr w = a.write(reg::kGntCap, 0x77, t);
+      PinOpPtr r = a.read(reg::kRxTimeout, t);
+      w->resp_at = ~0ULL;
+      r->resp_at = ~0ULL;
+      while (!(w->accepted() && r->addr_ok) && h.cycle < t + 40) a.step();
+      if (round == 1) run_pins(a, 6);
+      const AxiSense& s = h.axi_seen();
+      info("round %d: reset %llu cycles after the access was taken, bvalid %d rvalid %d",
+           round, (unsigned long long)(h.cycle - std::max(w->accept_cycle(), r->addr_cycle)),
+           s.bvalid, s.rvalid);
+      if (!w->accepted() || !r->addr_ok || (round == 1 && !(s.bvalid && s.rvalid)))
+        error("testbench: round %d access not in its planned state at the reset", round);
+    }
+    running = false;
+    int busy = 0;
+    for (int p = 0; p < P; ++p) busy += h.port_seen(p).out_valid;
+    info("round %d: %d outputs with a flit on out_valid in the cycle before the reset", round,
+         busy);
+
+    // valids low and readies high in the reset
+    h.axi_manual = true;
+    h.axi_pins = AxiDrive();
+    h.axi_pins.bready = true;
+    h.axi_pins.rready = true;
+
+    // link_up shapes, one of each where the ports allow
+    z = h.cycle;
+    int first = h.rng.range(0, P - 1);
+    int credit_port = -1;
+    for (int p = 0; p < P; ++p) {
+      int shape = (p - first + P) % P % 4;
+      plan[size_t(p)] = link_plan(h, shape, z);
+      if (shape == (round == 0 ? 0 : 3)) credit_port = p;
+      std::vector<int> levels = plan[size_t(p)].levels;
+      h.link[p].pin = [levels, zc = z](uint64_t c) {
+        return c >= zc && c - zc < levels.size() ? levels[size_t(c - zc)] : -1;
+      };
+      h.tx[p].raw = offered_flit(h, p);
+      h.rx[p].schedule({z, h.rng.range(0, 7), h.rng.range(0, 1), h.rng.range(1, 15), false});
+      info("round %d: port %d link_up shape %d, first low from R at R + %llu, up at R + %llu",
+           round, p, shape, (unsigned long long)(plan[size_t(p)].low_at - z - 1),
+           (unsigned long long)(plan[size_t(p)].up_at - z - 1));
+    }
+    if (credit_port < 0) credit_port = first;
+    const int new_reserve = 20;
+    const int new_shared = 320;
+    for (int p = 0; p < P; ++p) {
+      bool written = p == credit_port;
+      adv[size_t(p)] = std::make_unique<AdvertWatch>(h, p, written ? new_reserve : 16,
+                                                     written ? new_shared : 384);
+    }
+    irq_high = 0;
+    std::fill(reset_wrong.begin(), reset_wrong.end(), 0);
+    watch = true;
+    h.reset(1);
+
+    // write and read raised in R
+    uint64_t r0 = h.cycle;
+    for (int p = 0; p < P; ++p) h.tx[p].stop = true;
+    h.tx[credit_port].next_reserve = new_reserve;
+    h.tx[credit_port].next_shared = new_shared;
+    {
+      PinAxi a(h);
+      uint16_t credit_reg = reg::port_reg(credit_port, reg::kPortCredit);
+      PinOpPtr w = a.write(credit_reg, reg::port_credit(new_reserve, new_shared), r0);
+      PinOpPtr r = a.read(reg::kGntCap, r0);
+      a.finish();
+      if (w->addr_cycle != r0 || w->data_cycle != r0 || !w->accepted())
+        error("write raised in R: address taken in R + %lld and data in R + %lld, expected "
+              "both in R (interface section 9)",
+              (long long)(w->addr_cycle - r0), (long long)(w->data_cycle - r0));
+      if (w->resp != reg::kOkay || w->resp_cycle != r0 + 2)
+        error("write of PORT_CREDIT[%d] in R answered %d in R + %lld, expected OKAY in R + 2 "
+              "(interface section 7.1)",
+              credit_port, w->resp, (long long)(w->resp_cycle - r0));
+      if (!r->addr_ok || r->addr_cycle != r0)
+        error("read raised in R taken in R + %lld, expected in R (interface section 9)",
+              (long long)(r->addr_cycle - r0));
+      if (r->resp != reg::kOkay || r->resp_cycle != r0 + 3 || r->rdata != 0x36)
+        error("read of GNT_CAP in R answered %d in R + %lld with 0x%x, expected OKAY in R + 3 "
+              "with the reset value 0x36 (interface sections 7.1 and 9)",
+              r->resp, (long long)(r->resp_cycle - r0), r->rdata);
+
+      // nothing of the cut access or the earlier writes
+      struct {
+        uint16_t addr;
+        uint32_t want;
+        const char* name;
+      } after[] = {
+          {reg::kRxTimeout, 0x400, "RX_TIMEOUT"},
+          {reg::kIrqEnable, 0, "IRQ_ENABLE"},
+          {credit_reg, reg::port_credit(new_reserve, new_shared), "written PORT_CREDIT"},
+      };
+      for (auto& x : after) {
+        uint32_t v = a.get_ok(x.addr);
+        if (v != x.want)
+          error("round %d: %s reads 0x%x after the reset, expected 0x%x", round, x.name, v,
+                x.want);
+      }
+    }
+    h.axi_manual = false;
+
+    // every input advertised, then the ports up and link_reset low
+    h.run_until([&] {
+      for (auto& w : adv)
+        if (!w->ended()) return false;
+      return true;
+    }, 2000, "the advertisement of every input");
+    watch = false;
+    for (int p = 0; p < P; ++p) {
+      if (h.link[p].up_since != plan[size_t(p)].up_at)
+        error("testbench: port %d up at R + %lld, planned R + %llu", p,
+              (long long)(h.link[p].up_since - r0),
+              (unsigned long long)(plan[size_t(p)].up_at - r0));
+      uint32_t st = h.read_ok(reg::port_reg(p, reg::kPortStatus)) & 3;
+      if (st != 1)
+        error("port %d: PORT_STATUS bits 1:0 read %u after the advertisement, expected 1 (up, "
+              "link_reset low)",
+              p, st);
+      h.link[p].pin = nullptr;
+      adv[size_t(p)].reset();
+    }
+
+    // tables are undefined after a reset
+    h.program_switch();
+    h.program_bank(1);
+    h.swap_bank(1);
+    for (int p = 0; p < P; ++p) h.tx[p].stop = false;
+    running = true;
+    h.run(1500);
+    running = false;
+    h.drain();
+    h.read_log();
+  }
+
+  std::vector<int> outs;
+  for (int p = 0; p < P; ++p) outs.push_back(p);
+  probe_outputs(h, outs);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
 // PORT_MASK against a head in the cycle the value is in force
 // ----------------------------------------------------------------------------
 // An ordered head from the endpoint input to group g, whose entry holds a

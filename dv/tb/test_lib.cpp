@@ -5,6 +5,7 @@
 
 #include <algorithm>
 #include <set>
+#include <string>
 
 namespace tb {
 
@@ -402,6 +403,98 @@ void probe_outputs(Harness& h, const std::vector<int>& outs) {
     }
     if (ins.empty()) continue;
     h.probe_output(o, out_vc, hd, 0, ins);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Credit advertisement of one input after link-up
+// ----------------------------------------------------------------------------
+AdvertWatch::AdvertWatch(Harness& h, int port, int reserve_each, int shared_pool, int quiet)
+    : shared(shared_pool), h_(h), port_(port), quiet_(quiet) {
+  reserve.fill(reserve_each);
+}
+
+bool AdvertWatch::complete() const {
+  for (int v = 0; v < kNumVcs; ++v)
+    if (got_[size_t(v)] != reserve[size_t(v)]) return false;
+  return got_shared_ == shared;
+}
+
+void AdvertWatch::tick() {
+  uint64_t c = h_.cycle;
+  const PortSense& s = h_.port_seen(port_);
+  bool credits = s.cr_valid && s.cr_count > 0;
+  switch (state_) {
+    case State::kWait:
+      if (!h_.link[port_].core_up || h_.link[port_].up_since != c) return;
+      up_at = c;
+      state_ = State::kLead;
+      [[fallthrough]];
+
+    case State::kLead:
+      if (c < up_at + kAdvertLead) {
+        if (credits)
+          error("in %d: %d credits on out_cr in cycle U + %llu, expected none before U + %d "
+                "(interface section 4.1)",
+                port_, s.cr_count, (unsigned long long)(c - up_at), kAdvertLead);
+        return;
+      }
+      state_ = State::kAdvert;
+      first_at = c;
+      if (!credits)
+        error("in %d: no credits on out_cr in cycle U + %d, expected the first of the "
+              "advertisement (interface section 4.1)",
+              port_, kAdvertLead);
+      [[fallthrough]];
+
+    case State::kAdvert: {
+      bool due = (c - first_at) % uint64_t(kAdvertPace) == 0;
+      if (credits != due && !off_pace_count_++) off_pace_ = c;
+      if (credits) {
+        ++messages;
+        int& got = s.cr_pool ? got_shared_ : got_[s.cr_vc];
+        int want = s.cr_pool ? shared : reserve[s.cr_vc];
+        got += s.cr_count;
+        if (got > want && !over_) {
+          over_ = true;
+          error("in %d: advertisement reaches %d credits for %s %d, expected %d", port_, got,
+                s.cr_pool ? "the shared pool, vc field" : "the reserve of vc", s.cr_vc, want);
+        }
+      }
+      if (complete()) {
+        last_at = c;
+        state_ = State::kQuiet;
+        info("in %d: up at %llu, %d advertisement messages from U + %llu to U + %llu", port_,
+             (unsigned long long)up_at, messages, (unsigned long long)(first_at - up_at),
+             (unsigned long long)(last_at - up_at));
+        if (off_pace_count_)
+          error("in %d: %d cycles of the advertisement break the pace of one message in "
+                "%d cycles from U + %d, the first at U + %llu (interface section 4.1)",
+                port_, off_pace_count_, kAdvertPace, kAdvertLead,
+                (unsigned long long)(off_pace_ - up_at));
+      } else if (c > up_at + 600) {
+        std::string left;
+        for (int v = 0; v < kNumVcs; ++v)
+          left += " " + std::to_string(got_[size_t(v)]) + "/" + std::to_string(reserve[size_t(v)]);
+        error("in %d: advertisement incomplete at U + %llu, reserves%s, shared %d/%d", port_,
+              (unsigned long long)(c - up_at), left.c_str(), got_shared_, shared);
+        state_ = State::kEnd;
+      }
+      return;
+    }
+
+    case State::kQuiet:
+      if (s.cr_valid) extra_ += s.cr_count;
+      if (c < last_at + uint64_t(quiet_)) return;
+      if (extra_ != 0)
+        error("in %d: %d credits on out_cr in the %d cycles after the advertisement, expected "
+              "0 with no flit taken",
+              port_, extra_, quiet_);
+      state_ = State::kEnd;
+      return;
+
+    case State::kEnd:
+      return;
   }
 }
 

@@ -3,6 +3,7 @@
 // ============================================================================
 #pragma once
 
+#include <array>
 #include <vector>
 
 #include "harness.h"
@@ -56,6 +57,44 @@ class TrafficGen {
   TrafficOpts o_;
   std::vector<std::vector<Route>> routes_;
   std::vector<int> left_;
+};
+
+// ----------------------------------------------------------------------------
+// Credit advertisement of one input after link-up
+// ----------------------------------------------------------------------------
+// Ticked from a hook in every cycle. From the cycle U in which the port comes
+// up, the first credits must leave on out_cr in U + 4 and a message with
+// credits in every cycle after it until the pools hold exactly the expected
+// free space. The test keeps the input's sender quiet meanwhile, so no other
+// credit may leave in the quiet cycles that follow.
+constexpr int kAdvertLead = 4;
+constexpr int kAdvertPace = 1;
+
+class AdvertWatch {
+ public:
+  AdvertWatch(Harness& h, int port, int reserve, int shared, int quiet = 40);
+  std::array<int, kNumVcs> reserve;
+  int shared;
+  void tick();
+  bool ended() const { return state_ == State::kEnd; }
+  uint64_t up_at = 0;
+  uint64_t first_at = 0;
+  uint64_t last_at = 0;
+  int messages = 0;
+
+ private:
+  enum class State { kWait, kLead, kAdvert, kQuiet, kEnd };
+  bool complete() const;
+  Harness& h_;
+  int port_;
+  int quiet_;
+  State state_ = State::kWait;
+  std::array<int, kNumVcs> got_{};
+  int got_shared_ = 0;
+  int extra_ = 0;
+  bool over_ = false;
+  uint64_t off_pace_ = 0;
+  int off_pace_count_ = 0;
 };
 
 void config_switch(Harness& h, const std::vector<int>& roles);

@@ -2,6 +2,8 @@
 // test_reset.cpp : core reset, link edges and error log overflow
 // ============================================================================
 #include <algorithm>
+#include <memory>
+#include <set>
 
 #include "test_lib.h"
 
@@ -465,6 +467,106 @@ void test_log_full(Harness& h) {
   if (events - 32 <= 0xffff) error("testbench: %llu events do not pass the lost count limit",
                                    (unsigned long long)events);
   expect_reg(h, reg::kIrqStatus, 3, "IRQ_STATUS");
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Credit advertisement after a link-up without core reset
+// ----------------------------------------------------------------------------
+// Each input in turn goes down and up, with its sender holding back new
+// packets from before the drop until its advertisement has ended. In the
+// first P rounds its buffer is empty and traffic runs on the other ports, so
+// it must advertise R for every VC and S. In the next P rounds it holds
+// packets for an output whose out_ready is low, beyond what GNT_CAP lets
+// leave the buffer, and it must advertise only the free space, which is the
+// credit its sender held before the drop (interface section 4.1).
+// AdvertWatch checks U + 4, one message per cycle and the pools.
+void test_link_advert(Harness& h) {
+  config_switch(h, kAllEndpoints);
+  set_neighbor_delays(h);
+  h.start();
+  int P = h.P;
+  h.allow_log_loss = true;
+
+  TrafficOpts o;
+  o.packets_per_port = 1000000;
+  o.queue_depth = 3;
+  TrafficGen gen(h, o);
+  bool running = false;
+  std::unique_ptr<AdvertWatch> adv;
+  h.hooks.push_back([&] {
+    if (running) gen.tick();
+    if (adv) adv->tick();
+  });
+  auto run_reading = [&](uint64_t n) {
+    uint64_t end = h.cycle + n;
+    while (h.cycle < end) {
+      h.run(20);
+      h.read_log();
+    }
+  };
+
+  for (int round = 0; round < 2 * P; ++round) {
+    int p = round % P;
+    bool held = round >= P;
+    int q = (p + 1 + round / P) % P;
+    Sender& s = h.tx[p];
+    std::set<uint32_t> directed;
+    s.hold = [&directed](const TxPacket& pk) { return !directed.count(pk.id); };
+    running = !held;
+    run_reading(200);
+    h.run_until([&] { return s.open_count() == 0 && s.credits_home(); }, 4000,
+                "the input empty");
+
+    // packets for the stalled output, more than GNT_CAP lets leave the buffer
+    if (held) {
+      h.drain();
+      h.rx[q].ready_fn = [](uint64_t) { return false; };
+      uint64_t before = s.flits_sent;
+      int flits = 0;
+      int n = h.rng.range(6, 9);
+      for (int k = 0; k < n; ++k) {
+        TxPacket pk = eject_packet(h, p, q, h.rng.range(0, 1), 8);
+        flits += int(pk.flits.size());
+        directed.insert(pk.id);
+        s.queue[pk.vc].push_front(std::move(pk));
+      }
+      h.run_until([&] { return s.flits_sent - before == uint64_t(flits); }, 2000,
+                  "the held packets sent");
+      int last = -1;
+      for (int i = 0; i < 40; ++i) {
+        run_reading(20);
+        int now = s.credit_shared();
+        for (int v = 0; v < kNumVcs; ++v) now += s.credit(v);
+        if (now == last) break;
+        last = now;
+      }
+    }
+
+    // free space at the drop
+    adv = std::make_unique<AdvertWatch>(h, p, s.reserve, s.shared);
+    int free_space = s.credit_shared();
+    for (int v = 0; v < kNumVcs; ++v) {
+      adv->reserve[size_t(v)] = s.credit(v);
+      free_space += s.credit(v);
+    }
+    adv->shared = s.credit_shared();
+    info("round %d: input %d down with %d of %d slots free%s", round, p, free_space,
+         8 * s.reserve + s.shared, held ? ", packets held for the stalled output" : "");
+    h.link[p].down_until = h.cycle + uint64_t(h.rng.range(3, 40));
+    h.run_until([&] { return adv->ended(); }, 2000, "the advertisement");
+    adv.reset();
+
+    directed.clear();
+    s.hold = nullptr;
+    h.rx[q].ready_fn = nullptr;
+    running = false;
+    h.drain();
+    h.read_log();
+  }
+  std::vector<int> outs;
+  for (int p = 0; p < P; ++p) outs.push_back(p);
+  probe_outputs(h, outs);
   h.finish();
 }
 

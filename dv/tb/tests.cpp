@@ -87,6 +87,8 @@ void test_out_down_count(Harness& h);
 void test_gnt_cap_range(Harness& h);
 void test_csr_mask(Harness& h);
 void test_probe_vcs(Harness& h);
+void test_reset_pulse(Harness& h);
+void test_link_advert(Harness& h);
 
 namespace {
 
@@ -174,6 +176,8 @@ const Entry kTests[] = {
     {"gnt-cap-range", test_gnt_cap_range},
     {"csr-mask", test_csr_mask},
     {"probe-vcs", test_probe_vcs},
+    {"reset-pulse", test_reset_pulse},
+    {"link-advert", test_link_advert},
 };
 
 }  // namespace
