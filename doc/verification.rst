@@ -359,7 +359,7 @@ Coverage              coverage                            5400 s  the five unit
                                                                   entries
 Lint and elaboration  lint, elab                          3600 s
 Reference model       tb-model                            300 s
-TILE_DIM 2            56 top-level tests                  600 s   build-td2
+TILE_DIM 2            58 top-level tests                  600 s   build-td2
                                                                   (needs)
 TILE_DIM 2, adaptive  20 adaptive routing and             600 s   build-td2
                       congestion tests                            (needs)
@@ -368,9 +368,9 @@ port                  credit-edge, event-burst and                (needs)
                       gnt-cap-range
 ====================  ==================================  ======  ===============
 
-The 98 entries lint and elaborate the design (section 8), run the five unit
+The 100 entries lint and elaborate the design (section 8), run the five unit
 testbenches and the reference model self-test, and build the top-level
-testbench at TILE_DIM 2 for its 86 tests. These are directed and random, with
+testbench at TILE_DIM 2 for its 88 tests. These are directed and random, with
 errors, backpressure and resets under traffic, and include seed variants of
 random, in-down, out-down, credit-cross, credit-shared and window-mix. The
 request window is stressed by top2-hold-window, top2-window-target,
@@ -1013,6 +1013,29 @@ waiting at the input                                  later one not dropped as D
                                                       after it
 Every output VC after link    top2-probe-vcs          A probe of any of the 22 output VCs
 drops and a core reset                                of the roles other than R + S
+One-cycle core reset under    top2-reset-pulse        In the reset cycle out_valid,
+traffic, with irq high and                            out_cr_valid or an AXI4-Lite ready or
+an AXI4-Lite access under                             valid high, or link_reset low. irq
+way, link_up in four shapes                           high from R on. The write and read
+per port and flits and                                raised in R not taken in R or not
+credit messages offered                               answered in R + 2 and R + 3 with the
+while a port is down                                  reset value. link_reset not falling
+                                                      in the cycle after link_up is first
+                                                      seen low from R on, also with link_up
+                                                      low in the reset and high in R.
+                                                      PORT_STATUS other than up after the
+                                                      advertisement.
+Credit advertisement after a  top2-reset-pulse,       Credits on out_cr before U + 4, a
+core reset or a plain         top2-link-advert        cycle from U + 4 without credits
+link-up                                               until every pool is advertised, a
+                                                      pool advertised other than its free
+                                                      space, credits in the 40 cycles after
+                                                      it with no flit taken.
+                                                      top2-reset-pulse also writes
+                                                      PORT_CREDIT in R for a port that
+                                                      comes up in R + 1 or later, and
+                                                      top2-link-advert holds 18 to 45 flits
+                                                      in the input for a stalled output.
 ============================  ======================  =====================================
 
 The error events of the Interface Specification, section 6, are listed in
@@ -1626,15 +1649,20 @@ Credits held, buffered and in  Probes of one output VC per   The other output VC
 flight equal the allocation    output in top2-core-reset,
                                top2-reset-busy and the
                                link-edge tests
+Reset length, outputs in       top2-core-reset,              A reset of one cycle, the
+reset and start-up after       top2-reset-busy,              outputs in its cycle, the
+reset and link-up              top2-reset-axi,               advertisement at U + 4 and its
+                               top2-reset-refill, the        pace
+                               link-edge tests
 =============================  ============================  ================================
 
-Eight entries were added for the gaps. Their checks are listed in sections
-2.6 and 2.7, and every expected value is taken from the Interface
-Specification or the reference model. Each check of the seven entries that
-pass was made to fail once by changing its expected value in a temporary
-build. The tests were run with
-``bash dv/tb/run.sh 2 TEST SEED`` for seeds 1 to 3 on the RTL of this
-release, and their results are listed in the following table.
+Eight entries were added for the gaps of the first ten items. Their checks
+are listed in sections 2.6 and 2.7, and every expected value is taken from
+the Interface Specification or the reference model. Each check of the seven
+entries that pass was made to fail once by changing its expected value in a
+temporary build. The tests were run with ``bash dv/tb/run.sh 2 TEST SEED``
+for seeds 1 to 3 on the RTL of this release, and their results are listed in
+the following table.
 
 ====================  ======  ================  ==========================================
 Entry                 Result  Cycles            Seen
@@ -1684,6 +1712,43 @@ first lowering. Every packet was still delivered or logged as the reference
 model gives. Whether the allocator or its checker breaks the rule is open,
 and the entry is a known failure (README, known issues).
 
+The reset length, the outputs in reset and the start-up after reset and
+link-up (Interface Specification, sections 4.1, 4.3 and 9) were audited
+against the pins, and two entries were added for the gap. top2-reset-pulse
+resets the core for a single cycle under traffic, in two rounds, and
+top2-link-advert takes each input down and up without a core reset, first
+with its buffer empty and then with flits held for a stalled output. Their
+checks are listed in section 2.7. For them the testbench reset can last one
+cycle (``reset(1)`` in ``dv/tb/harness.h``), a test can drive link_up cycle
+by cycle (``pin`` of the link model) and the credit advertisement is watched
+by ``AdvertWatch`` in ``dv/tb/test_lib.h``. Each of their 22 checks was made
+to fail once by changing its expected value in a temporary copy. Both
+entries passed seeds 1 to 10 with ``bash dv/tb/run.sh 2 TEST SEED`` on the
+RTL of this release, as listed in the following table.
+
+====================  ======  ================  ==========================================
+Entry                 Result  Cycles            Seen
+====================  ======  ================  ==========================================
+top2-reset-pulse      pass    14,988 to 15,300  In both rounds every output rule held in
+                                                the reset cycle, and the write and read
+                                                of R were taken in R and answered in
+                                                R + 2 and R + 3. Every input came up in
+                                                its planned cycle, R + 1 the earliest,
+                                                and sent 42 messages from U + 4 to
+                                                U + 45, or 38 to U + 41 with the
+                                                PORT_CREDIT of 20 and 320 written in R.
+                                                Every output probe gave R + S.
+top2-link-advert      pass    12,680 to 12,865  42 messages from U + 4 to U + 45 with the
+                                                buffer empty, 38 to 41 ending by U + 44
+                                                with 18 to 45 flits held. Every output
+                                                probe gave R + S.
+====================  ======  ================  ==========================================
+
+The end checks of every test require the outputs of section 9 to be low,
+and link_reset high, in every reset cycle from the second on. Only
+top2-reset-pulse checks the first reset cycle, because the other tests reset
+for several cycles.
+
 The following outcomes are left open by the Interface Specification and are
 not checked. Section 7.4 gives the port and VC fields of a log entry
 without saying whether DROP_DOWN and EPOCH_DISCARD name the input or the
@@ -1693,9 +1758,10 @@ output port and VC for EPOCH_DISCARD, in the CNT_DROPS of that port. Section
 which top2-in-down-tail checks only with every stored flit out on the output
 link, since a flit still inside the core cannot be placed on either side of
 the truncation. A head 0 or 1 cycle after a PORT_MASK write may be routed
-under either value. Section 9 names the ready outputs as low in reset, and
-the testbench also requires bvalid and rvalid low there, as the AXI protocol
-does.
+under either value. Section 4.1 does not say whether a count-0 message may
+take a cycle of the credit advertisement. The two reset and link-up entries
+run with no congestion field, so none occurs, and ``AdvertWatch`` would
+count one as a break of the pace.
 
 Two ``TEST_FILTER`` runs of ``scripts/run_tests.sh`` with JOBS 4 passed the
 seven other new entries each time, with top2-smoke, top2-core-reset,
@@ -1705,6 +1771,12 @@ top2-gnt-cap-range as a known failure and took about 50 s of wall time. The
 other entries, the unit testbenches, formal, the mutants,
 coverage, lint and the TILE_DIM 4 and 8 builds were not run for this change,
 and the cover points of the new tests were not measured.
+
+top2-reset-pulse and top2-link-advert were run only with ``dv/tb/run.sh``,
+beside seed 1 of top2-smoke, top2-core-reset, top2-reset-busy,
+top2-reset-axi, top2-reset-refill and the two link-edge tests for the
+testbench change. The runner, the other entries and coverage were not run
+for them.
 
 3 Full-size runs
 ================
