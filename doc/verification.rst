@@ -1016,12 +1016,13 @@ drops and a core reset                                of the roles other than R 
 One-cycle core reset under    top2-reset-pulse        In the reset cycle out_valid,
 traffic, with irq high and                            out_cr_valid or an AXI4-Lite ready or
 an AXI4-Lite access under                             valid high, or link_reset low. irq
-way, link_up in four shapes                           high from R on. The write and read
-per port and flits and                                raised in R not taken in R or not
-credit messages offered                               answered in R + 2 and R + 3 with the
-while a port is down                                  reset value. link_reset not falling
-                                                      in the cycle after link_up is first
-                                                      seen low from R on, also with link_up
+way (taken whole, with both                           high from R on. The write and read
+responses held, or only its                           raised in R not taken in R, or not
+write address or write data                           answered in R + 2 and R + 3 with the
+taken), link_up in four                               reset value and the written
+shapes per port and flits                             PORT_CREDIT. link_reset not falling
+and credit messages offered                           in the cycle after link_up is first
+while a port is down                                  seen low from R on, also with link_up
                                                       low in the reset and high in R.
                                                       PORT_STATUS other than up after the
                                                       advertisement.
@@ -1715,10 +1716,13 @@ and the entry is a known failure (README, known issues).
 The reset length, the outputs in reset and the start-up after reset and
 link-up (Interface Specification, sections 4.1, 4.3 and 9) were audited
 against the pins, and two entries were added for the gap. top2-reset-pulse
-resets the core for a single cycle under traffic, in two rounds, and
+resets the core for a single cycle under traffic, in four rounds, and
 top2-link-advert takes each input down and up without a core reset, first
 with its buffer empty and then with flits held for a stalled output. Their
-checks are listed in section 2.7. For them the testbench reset can last one
+checks are listed in section 2.7. In the cycle before each one-cycle reset,
+3 or 4 of the outputs had a flit on out_valid, and each of the five
+AXI4-Lite outputs that must fall in the reset cycle was high in at least
+one round of every seed. For them the testbench reset can last one
 cycle (``reset(1)`` in ``dv/tb/harness.h``), a test can drive link_up cycle
 by cycle (``pin`` of the link model) and the credit advertisement is watched
 by ``AdvertWatch`` in ``dv/tb/test_lib.h``. Each of their 22 checks was made
@@ -1729,7 +1733,7 @@ RTL of this release, as listed in the following table.
 ====================  ======  ================  ==========================================
 Entry                 Result  Cycles            Seen
 ====================  ======  ================  ==========================================
-top2-reset-pulse      pass    14,988 to 15,300  In both rounds every output rule held in
+top2-reset-pulse      pass    22,282 to 22,521  In every round each output rule held in
                                                 the reset cycle, and the write and read
                                                 of R were taken in R and answered in
                                                 R + 2 and R + 3. Every input came up in

@@ -2427,12 +2427,14 @@ static Flit offered_flit(Harness& h, int port) {
 // value of a register written before the reset, and the write sets
 // PORT_CREDIT of a port that is not yet up, to be used at its link-up
 // (section 7.3). In round 0 the access is cut in the cycle after it is
-// taken, and in round 1 with both responses held. Each port drives link_up
-// in one of the shapes of link_plan and is offered a flit and a credit
-// message in every cycle in which it is down. link_reset must fall the cycle
-// after link_up is first seen low from R on, and every input must then
-// advertise its pools as AdvertWatch checks, with R + 1 the earliest link-up.
-// Traffic, the credit probe of every output and the end checks follow.
+// taken, in round 1 with both responses held, and in rounds 2 and 3 with
+// only the write address or only the write data taken, which the write of R
+// must not be paired with. Each port drives link_up in one of the shapes of
+// link_plan and is offered a flit and a credit message in every cycle in
+// which it is down. link_reset must fall the cycle after link_up is first
+// seen low from R on, and every input must then advertise its pools as
+// AdvertWatch checks, with R + 1 the earliest link-up. Traffic, the credit
+// probe of every output and the end checks follow.
 void test_reset_pulse(Harness& h) {
   int P = h.P;
   config_switch(h, kAllEndpoints);
@@ -2497,7 +2499,8 @@ void test_reset_pulse(Harness& h) {
     }
   });
 
-  for (int round = 0; round < 2; ++round) {
+  const int rounds = 4;
+  for (int round = 0; round < rounds; ++round) {
     // registers away from their reset values, irq raised by a bad head
     h.write_ok(reg::kGntCap, 0x50);
     h.write_ok(reg::kRxTimeout, 0x900);
@@ -2520,13 +2523,22 @@ void test_reset_pulse(Harness& h) {
       PinOpPtr r = a.read(reg::kRxTimeout, t);
       w->resp_at = ~0ULL;
       r->resp_at = ~0ULL;
-      while (!(w->accepted() && r->addr_ok) && h.cycle < t + 40) a.step();
+      if (round == 2) w->data_at = ~0ULL;
+      if (round == 3) w->addr_at = ~0ULL;
+      auto ready = [&] {
+        if (round == 2) return w->addr_ok;
+        if (round == 3) return w->data_ok;
+        return w->accepted() && r->addr_ok;
+      };
+      while (!ready() && h.cycle < t + 40) a.step();
       if (round == 1) run_pins(a, 6);
+      if (round >= 2) run_pins(a, h.rng.range(0, 3));
       const AxiSense& s = h.axi_seen();
-      info("round %d: reset %llu cycles after the access was taken, bvalid %d rvalid %d",
-           round, (unsigned long long)(h.cycle - std::max(w->accept_cycle(), r->addr_cycle)),
-           s.bvalid, s.rvalid);
-      if (!w->accepted() || !r->addr_ok || (round == 1 && !(s.bvalid && s.rvalid)))
+      info("round %d: reset with write address %d, write data %d and read address %d taken, "
+           "awready %d wready %d arready %d bvalid %d rvalid %d in the cycle before",
+           round, w->addr_ok, w->data_ok, r->addr_ok, s.awready, s.wready, s.arready, s.bvalid,
+           s.rvalid);
+      if (!ready() || (round == 1 && !(s.bvalid && s.rvalid)))
         error("testbench: round %d access not in its planned state at the reset", round);
     }
     running = false;
@@ -2542,13 +2554,14 @@ void test_reset_pulse(Harness& h) {
     h.axi_pins.rready = true;
 
     // link_up shapes, one of each where the ports allow
+    const int credit_shape[rounds] = {0, 3, 1, 2};
     z = h.cycle;
     int first = h.rng.range(0, P - 1);
     int credit_port = -1;
     for (int p = 0; p < P; ++p) {
       int shape = (p - first + P) % P % 4;
       plan[size_t(p)] = link_plan(h, shape, z);
-      if (shape == (round == 0 ? 0 : 3)) credit_port = p;
+      if (shape == credit_shape[round]) credit_port = p;
       std::vector<int> levels = plan[size_t(p)].levels;
       h.link[p].pin = [levels, zc = z](uint64_t c) {
         return c >= zc && c - zc < levels.size() ? levels[size_t(c - zc)] : -1;
