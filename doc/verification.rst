@@ -1776,11 +1776,11 @@ other entries, the unit testbenches, formal, the mutants,
 coverage, lint and the TILE_DIM 4 and 8 builds were not run for this change,
 and the cover points of the new tests were not measured.
 
-top2-reset-pulse and top2-link-advert were run only with ``dv/tb/run.sh``,
-beside seed 1 of top2-smoke, top2-core-reset, top2-reset-busy,
-top2-reset-axi, top2-reset-refill and the two link-edge tests for the
-testbench change. The runner, the other entries and coverage were not run
-for them.
+A ``TEST_FILTER`` run of ``scripts/run_tests.sh`` with JOBS 2 passed
+build-td2, top2-reset-pulse and top2-link-advert. For the testbench change,
+top2-smoke, top2-core-reset, top2-reset-busy, top2-reset-axi,
+top2-reset-refill and the two link-edge tests passed seed 1 with
+``dv/tb/run.sh``. The other entries and coverage were not run for them.
 
 3 Full-size runs
 ================
