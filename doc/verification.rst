@@ -1019,13 +1019,15 @@ an AXI4-Lite access under                             valid high, or link_reset 
 way (taken whole, with both                           high from R on. The write and read
 responses held, or only its                           raised in R not taken in R, or not
 write address or write data                           answered in R + 2 and R + 3 with the
-taken), link_up in four                               reset value and the written
-shapes per port and flits                             PORT_CREDIT. link_reset not falling
-and credit messages offered                           in the cycle after link_up is first
-while a port is down                                  seen low from R on, also with link_up
-                                                      low in the reset and high in R.
-                                                      PORT_STATUS other than up after the
-                                                      advertisement.
+taken), link_up in four                               reset value. link_reset not falling
+shapes per port and flits                             in the cycle after link_up is first
+and credit messages offered                           seen low from R on, also with link_up
+while a port is down                                  low in the reset and high in R. After
+                                                      the advertisement, PORT_STATUS other
+                                                      than up, a register other than its
+                                                      reset value or the PORT_CREDIT
+                                                      written in R, or a port counter above
+                                                      zero.
 Credit advertisement after a  top2-reset-pulse,       Credits on out_cr before U + 4, a
 core reset or a plain         top2-link-advert        cycle from U + 4 without credits
 link-up                                               until every pool is advertised, a
@@ -1725,7 +1727,7 @@ AXI4-Lite outputs that must fall in the reset cycle was high in at least
 one round of every seed. For them the testbench reset can last one
 cycle (``reset(1)`` in ``dv/tb/harness.h``), a test can drive link_up cycle
 by cycle (``pin`` of the link model) and the credit advertisement is watched
-by ``AdvertWatch`` in ``dv/tb/test_lib.h``. Each of their 22 checks was made
+by ``AdvertWatch`` in ``dv/tb/test_lib.h``. Each of their 25 checks was made
 to fail once by changing its expected value in a temporary copy. Both
 entries passed seeds 1 to 10 with ``bash dv/tb/run.sh 2 TEST SEED`` on the
 RTL of this release, as listed in the following table.
@@ -1733,7 +1735,7 @@ RTL of this release, as listed in the following table.
 ====================  ======  ================  ==========================================
 Entry                 Result  Cycles            Seen
 ====================  ======  ================  ==========================================
-top2-reset-pulse      pass    22,282 to 22,521  In every round each output rule held in
+top2-reset-pulse      pass    23,319 to 23,523  In every round each output rule held in
                                                 the reset cycle, and the write and read
                                                 of R were taken in R and answered in
                                                 R + 2 and R + 3. Every input came up in

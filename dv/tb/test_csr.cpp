@@ -2504,6 +2504,9 @@ void test_reset_pulse(Harness& h) {
     // registers away from their reset values, irq raised by a bad head
     h.write_ok(reg::kGntCap, 0x50);
     h.write_ok(reg::kRxTimeout, 0x900);
+    h.write_ok(reg::kAdaptBias, 0x31);
+    h.write_ok(reg::kLfsrSeed, 0xbeef);
+    h.write_ok(reg::kTblAddr, reg::tbl_addr(reg::kTblSwitch, 7, 0));
     TxPacket bad = eject_packet(h, 0, 1 % P, 1, 0);
     bad.vc = 0;
     h.send(0, std::move(bad));
@@ -2611,23 +2614,6 @@ void test_reset_pulse(Harness& h) {
         error("read of GNT_CAP in R answered %d in R + %lld with 0x%x, expected OKAY in R + 3 "
               "with the reset value 0x36 (interface sections 7.1 and 9)",
               r->resp, (long long)(r->resp_cycle - r0), r->rdata);
-
-      // nothing of the cut access or the earlier writes
-      struct {
-        uint16_t addr;
-        uint32_t want;
-        const char* name;
-      } after[] = {
-          {reg::kRxTimeout, 0x400, "RX_TIMEOUT"},
-          {reg::kIrqEnable, 0, "IRQ_ENABLE"},
-          {credit_reg, reg::port_credit(new_reserve, new_shared), "written PORT_CREDIT"},
-      };
-      for (auto& x : after) {
-        uint32_t v = a.get_ok(x.addr);
-        if (v != x.want)
-          error("round %d: %s reads 0x%x after the reset, expected 0x%x", round, x.name, v,
-                x.want);
-      }
     }
     h.axi_manual = false;
 
@@ -2650,6 +2636,54 @@ void test_reset_pulse(Harness& h) {
               p, st);
       h.link[p].pin = nullptr;
       adv[size_t(p)].reset();
+    }
+
+    // every register at its reset value and no flit counted
+    struct {
+      uint16_t addr;
+      uint32_t want;
+      const char* name;
+    } resets[] = {
+        {reg::kId, 0x4d520001, "ID"},
+        {reg::kSwitchId, 0, "SWITCH_ID"},
+        {reg::kGroupCount, 1, "GROUP_COUNT"},
+        {reg::kGntCap, 0x36, "GNT_CAP"},
+        {reg::kRxTimeout, 0x400, "RX_TIMEOUT"},
+        {reg::kBankCtrl, 0x100, "BANK_CTRL"},
+        {reg::kTblAddr, 0, "TBL_ADDR"},
+        {reg::kIrqStatus, 0, "IRQ_STATUS"},
+        {reg::kIrqEnable, 0, "IRQ_ENABLE"},
+        {reg::kErrlogStatus, 0, "ERRLOG_STATUS"},
+        {reg::kErrlogData, 0, "ERRLOG_DATA"},
+        {reg::kAdaptBias, 0x20, "ADAPT_BIAS"},
+        {reg::kAdaptHyst, 0x8, "ADAPT_HYST"},
+        {reg::kLfsrSeed, 0x1, "LFSR_SEED"},
+        {reg::kRerouteTimeout, 0x40, "REROUTE_TIMEOUT"},
+        {reg::kMetricWeight, 0x100, "METRIC_WEIGHT"},
+        {reg::kCreditRef, 0x200, "CREDIT_REF"},
+        {reg::kCongCtrl, 0x40, "CONG_CTRL"},
+        {reg::kPortMaskLo, 0, "PORT_MASK_LO"},
+    };
+    for (auto& x : resets) {
+      uint32_t v = h.read_ok(x.addr);
+      if (v != x.want)
+        error("round %d: %s reads 0x%x after the one-cycle reset, expected 0x%x (interface "
+              "section 9)",
+              round, x.name, v, x.want);
+    }
+    for (int p = 0; p < P; ++p) {
+      uint32_t credit = h.read_ok(reg::port_reg(p, reg::kPortCredit));
+      uint32_t want = p == credit_port ? reg::port_credit(new_reserve, new_shared) : 0x1800010;
+      if (credit != want)
+        error("round %d: PORT_CREDIT[%d] reads 0x%x after the one-cycle reset, expected 0x%x",
+              round, p, credit, want);
+      for (uint16_t off = reg::kCntFlitsIn; off <= reg::kCntRevised; off += 4) {
+        uint32_t v = h.read_ok(reg::port_reg(p, off));
+        if (v != 0)
+          error("round %d: port %d counter at 0x%02x reads %u with no flit sent since the "
+                "reset, expected 0",
+                round, p, off, v);
+      }
     }
 
     // tables are undefined after a reset
