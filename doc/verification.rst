@@ -363,7 +363,7 @@ Coverage              coverage                            5400 s  the five unit
                                                                   entries
 Lint and elaboration  lint, elab                          3600 s
 Reference model       tb-model                            300 s
-TILE_DIM 2            56 top-level tests                  600 s   build-td2
+TILE_DIM 2            58 top-level tests                  600 s   build-td2
                                                                   (needs)
 TILE_DIM 2, adaptive  20 adaptive routing and             600 s   build-td2
                       congestion tests                            (needs)
@@ -372,9 +372,9 @@ port                  credit-edge, event-burst and                (needs)
                       gnt-cap-range
 ====================  ==================================  ======  ===============
 
-The 98 entries lint and elaborate the design (section 8), run the five unit
+The 100 entries lint and elaborate the design (section 8), run the five unit
 testbenches and the reference model self-test, and build the top-level
-testbench at TILE_DIM 2 for its 86 tests. These are directed and random, with
+testbench at TILE_DIM 2 for its 88 tests. These are directed and random, with
 errors, backpressure and resets under traffic, and include seed variants of
 random, in-down, out-down, credit-cross, credit-shared and window-mix. The
 request window is stressed by top2-hold-window, top2-window-target,
@@ -1015,6 +1015,32 @@ waiting at the input                                  later one not dropped as D
                                                       after it
 Every output VC after link    top2-probe-vcs          A probe of any of the 22 output VCs
 drops and a core reset                                of the roles other than R + S
+One-cycle core reset under    top2-reset-pulse        In the reset cycle out_valid,
+traffic, with irq high and                            out_cr_valid or an AXI4-Lite ready or
+an AXI4-Lite access under                             valid high, or link_reset low. irq
+way (taken whole, with both                           high from R on. The write and read
+responses held, or only its                           raised in R not taken in R, or not
+write address or write data                           answered in R + 2 and R + 3 with the
+taken), link_up in four                               reset value. link_reset not falling
+shapes per port and flits                             in the cycle after link_up is first
+and credit messages offered                           seen low from R on, also with link_up
+while a port is down                                  low in the reset and high in R. After
+                                                      the advertisement, PORT_STATUS other
+                                                      than up, a register other than its
+                                                      reset value or the PORT_CREDIT
+                                                      written in R, or a port counter above
+                                                      zero.
+Credit advertisement after a  top2-reset-pulse,       Credits on out_cr before U + 4, a
+core reset or a plain         top2-link-advert        cycle from U + 4 without credits
+link-up                                               until every pool is advertised, a
+                                                      pool advertised other than its free
+                                                      space, credits in the 40 cycles after
+                                                      it with no flit taken.
+                                                      top2-reset-pulse also writes
+                                                      PORT_CREDIT in R for a port that
+                                                      comes up in R + 1 or later, and
+                                                      top2-link-advert holds 18 to 45 flits
+                                                      in the input for a stalled output.
 ============================  ======================  =====================================
 
 The error events of the Interface Specification, section 6, are listed in
@@ -1628,13 +1654,18 @@ Credits held, buffered and in  Probes of one output VC per   The other output VC
 flight equal the allocation    output in top2-core-reset,
                                top2-reset-busy and the
                                link-edge tests
+Reset length, outputs in       top2-core-reset,              A reset of one cycle, the
+reset and start-up after       top2-reset-busy,              outputs in its cycle, the
+reset and link-up              top2-reset-axi,               advertisement at U + 4 and its
+                               top2-reset-refill, the        pace
+                               link-edge tests
 =============================  ============================  ================================
 
-Eight entries were added for the gaps. Their checks are listed in sections
-2.6 and 2.7, and every expected value is taken from the Interface
-Specification or the reference model. Each check of the seven entries other
-than top2-gnt-cap-range was made to fail once by changing its expected
-value in a temporary build. The tests were run with
+Eight entries were added for the gaps of the first ten items. Their checks
+are listed in sections 2.6 and 2.7, and every expected value is taken from
+the Interface Specification or the reference model. Each check of the seven
+entries other than top2-gnt-cap-range was made to fail once by changing its
+expected value in a temporary build. The tests were run with
 ``bash dv/tb/run.sh 2 TEST SEED`` for seeds 1 to 3 on the RTL of this
 release, and their results are listed in the following table.
 
@@ -1712,6 +1743,46 @@ top2-age-order, top2-ordered-adaptive and top2-adaptive-swap with seed 1
 passed, run with the plusargs of ``dv/tb/run.sh 2 TEST SEED`` on the build
 of ``dv/tb/build.sh 2``. The other entries were not run for this change.
 
+The reset length, the outputs in reset and the start-up after reset and
+link-up (Interface Specification, sections 4.1, 4.3 and 9) were audited
+against the pins, and two entries were added for the gap. top2-reset-pulse
+resets the core for a single cycle under traffic, in four rounds, and
+top2-link-advert takes each input down and up without a core reset, first
+with its buffer empty and then with flits held for a stalled output. Their
+checks are listed in section 2.7. In the cycle before each one-cycle reset,
+3 or 4 of the outputs had a flit on out_valid, and each of the five
+AXI4-Lite outputs that must fall in the reset cycle was high in at least
+one round of every seed. For them the testbench reset can last one
+cycle (``reset(1)`` in ``dv/tb/harness.h``), a test can drive link_up cycle
+by cycle (``pin`` of the link model) and the credit advertisement is watched
+by ``AdvertWatch`` in ``dv/tb/test_lib.h``. Each of their 25 checks was made
+to fail once by changing its expected value in a temporary copy. Both
+entries passed seeds 1 to 10 with ``bash dv/tb/run.sh 2 TEST SEED`` on the
+RTL of this release, as listed in the following table.
+
+====================  ======  ================  ==========================================
+Entry                 Result  Cycles            Seen
+====================  ======  ================  ==========================================
+top2-reset-pulse      pass    23,319 to 23,523  In every round each output rule held in
+                                                the reset cycle, and the write and read
+                                                of R were taken in R and answered in
+                                                R + 2 and R + 3. Every input came up in
+                                                its planned cycle, R + 1 the earliest,
+                                                and sent 42 messages from U + 4 to
+                                                U + 45, or 38 to U + 41 with the
+                                                PORT_CREDIT of 20 and 320 written in R.
+                                                Every output probe gave R + S.
+top2-link-advert      pass    12,680 to 12,865  42 messages from U + 4 to U + 45 with the
+                                                buffer empty, 38 to 41 ending by U + 44
+                                                with 18 to 45 flits held. Every output
+                                                probe gave R + S.
+====================  ======  ================  ==========================================
+
+The end checks of every test require the outputs of section 9 to be low,
+and link_reset high, in every reset cycle from the second on. Only
+top2-reset-pulse checks the first reset cycle, because the other tests reset
+for several cycles.
+
 The following outcomes are left open by the Interface Specification and are
 not checked. Section 7.4 gives the port and VC fields of a log entry
 without saying whether DROP_DOWN and EPOCH_DISCARD name the input or the
@@ -1721,9 +1792,10 @@ output port and VC for EPOCH_DISCARD, in the CNT_DROPS of that port. Section
 which top2-in-down-tail checks only with every stored flit out on the output
 link, since a flit still inside the core cannot be placed on either side of
 the truncation. A head 0 or 1 cycle after a PORT_MASK write may be routed
-under either value. Section 9 names the ready outputs as low in reset, and
-the testbench also requires bvalid and rvalid low there, as the AXI protocol
-does.
+under either value. Section 4.1 does not say whether a count-0 message may
+take a cycle of the credit advertisement. The two reset and link-up entries
+run with no congestion field, so none occurs, and ``AdvertWatch`` would
+count one as a break of the pace.
 
 Two ``TEST_FILTER`` runs of ``scripts/run_tests.sh`` with JOBS 4 passed the
 seven other new entries each time, with top2-smoke, top2-core-reset,
@@ -1733,6 +1805,12 @@ top2-gnt-cap-range as a known failure and took about 50 s of wall time. The
 other entries, the unit testbenches, formal, the mutants,
 coverage, lint and the TILE_DIM 4 and 8 builds were not run for this change,
 and the cover points of the new tests were not measured.
+
+A ``TEST_FILTER`` run of ``scripts/run_tests.sh`` with JOBS 2 passed
+build-td2, top2-reset-pulse and top2-link-advert. For the testbench change,
+top2-smoke, top2-core-reset, top2-reset-busy, top2-reset-axi,
+top2-reset-refill and the two link-edge tests passed seed 1 with
+``dv/tb/run.sh``. The other entries and coverage were not run for them.
 
 3 Full-size runs
 ================
