@@ -157,7 +157,12 @@ of credits held by the neighbor, credits and flits in flight, flits buffered
 and credits not yet returned then equals R for every VC reserve and S for
 the shared pool. The first credits of the advertisement leave on out_cr in
 cycle U + 4, where U is the cycle in which link_up is first seen high, and
-a message follows in every cycle until every pool has been advertised.
+a message follows in every cycle until every pool has been advertised. No
+message with credits leaves before U + 4. A message with count 0 (section 8)
+can leave ahead of the advertisement in cycle U + 2 or U + 3 when the
+congestion field is not 0. It never takes a cycle of the advertisement,
+because a credit message is due in each of those cycles and carries the
+field itself.
 
 4.2 Send side
 -------------
@@ -178,13 +183,18 @@ logged. A message with in_cr_count of 0 changes no counter.
 In reset every link_reset output is asserted. After reset, link_reset[p]
 stays asserted until link_up[p] has been seen low in a cycle in which rst_n
 is high, and falls in the next cycle, so both ends of every link retrain.
-Port p is up from the cycle link_up[p] is seen high after that until the
-cycle it is seen low. While a port is down its input takes no flits, its
-credit counters are zero and it returns no credits. Flits and credits that
-arrive while the port is down are ignored. A credit message that arrives in
-the cycle in which link_up is first seen high counts. Because out_cr is
-driven from a register, a credit message can still leave in the cycle in
-which link_up is first seen low, and the link layer drops it.
+link_reset rises again only with the next core reset, in the first cycle in
+which rst_n is low. It stays low when link_up falls, so a link that fails
+after reset is retrained by the link layer without a request from the core.
+Port p is up from the cycle link_up[p] is seen high after link_reset has
+fallen until the cycle it is seen low, and is up again from each later
+cycle in which link_up[p] is seen high. While a port is down its input takes
+no flits, its credit counters are zero and it returns no credits. Flits and
+credits that arrive while the port is down are ignored. A credit message
+that arrives in the cycle in which link_up is first seen high counts.
+Because out_cr is driven from a register, a credit message can still leave
+in the cycle in which link_up is first seen low, and the link layer drops
+it.
 
 When a port comes up its input advertises credits as in section 4.1, and its
 output starts from zero counters and waits for the neighbor's advertisement.
@@ -943,13 +953,16 @@ enough. Every register takes its reset value at the first edge at which
 rst_n is low, and no start-up sequence follows, so a longer reset changes
 nothing.
 
-While rst_n is low no port takes a transfer: no flit is taken, no credit is
-returned or counted, and every link_reset is high. out_valid, out_cr_valid
-and the AXI4-Lite outputs s_axi_awready, s_axi_wready, s_axi_arready,
-s_axi_bvalid and s_axi_rvalid are low in every cycle in which rst_n is low,
-the first included. irq is driven from a register and is low from the
-second cycle of reset. Every register returns to its reset value, every
-buffer is emptied and every table keeps undefined contents.
+While rst_n is low no port takes a transfer, so no flit is taken and no
+credit is returned or counted. In every cycle in which rst_n is low, the
+first included, every link_reset is high and out_valid, out_cr_valid and the
+AXI4-Lite outputs s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid
+and s_axi_rvalid are low. irq is driven from a register, so in the first
+cycle of reset it still holds its value from before. It is low from the
+next cycle on, which is cycle R after a one-cycle reset, and stays low until
+IRQ_ENABLE is written, because IRQ_ENABLE resets to 0 (section 7.2). Every
+register returns to its reset value, every buffer is emptied and every
+table keeps undefined contents.
 
 An AXI4-Lite access that is under way when rst_n falls is abandoned. Its
 response is never given, a write address or data or a read address already
