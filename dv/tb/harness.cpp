@@ -62,15 +62,27 @@ void Harness::step() {
   dut_->drive(rst_n, drv_, adrv_);
   dut_->sense(sen_, asen_);
 
+  // outputs in reset
+  // Every rule but irq holds from the first reset cycle, which no clock edge
+  // has yet seen with rst_n low. irq comes from a register and is checked
+  // from the second cycle.
+  if (!rst_n) {
+    for (int p = 0; p < P; ++p) {
+      const PortSense& s = sen_[p];
+      if (!s.link_reset) error("port %d: link_reset low in reset cycle %d", p, reset_cycles_);
+      if (s.out_valid) error("port %d: out_valid high in reset cycle %d", p, reset_cycles_);
+      if (s.cr_valid) error("port %d: out_cr_valid high in reset cycle %d", p, reset_cycles_);
+    }
+    const AxiSense& a = asen_;
+    if (a.awready || a.wready || a.arready || a.bvalid || a.rvalid)
+      error("axi: ready or valid output high in reset cycle %d (aw %d w %d ar %d b %d r %d)",
+            reset_cycles_, a.awready, a.wready, a.arready, a.bvalid, a.rvalid);
+    if (reset_cycles_ > 0 && a.irq) error("irq high in reset cycle %d", reset_cycles_);
+  }
+
   // observe
-  bool in_reset_settled = !rst_n && reset_cycles_ > 0;
   for (int p = 0; p < P; ++p) {
     const PortSense& s = sen_[p];
-    if (in_reset_settled) {
-      if (!s.link_reset) error("port %d: link_reset low in reset", p);
-      if (s.out_valid) error("port %d: out_valid high in reset", p);
-      if (s.cr_valid) error("port %d: out_cr_valid high in reset", p);
-    }
     if (rst_n && !seen_low_prev_[p] && !s.link_reset)
       error("port %d: link_reset dropped before link_up was seen low", p);
     if (rst_n && !seen_low_prev_[p] && (s.out_valid || s.cr_valid))
@@ -81,8 +93,7 @@ void Harness::step() {
     rx[p].sense(s, drv_[p], link[p].core_up);
     if (rx[p].flits_received != before) last_progress = cycle;
   }
-  // registered outputs settle at the first clock edge in reset
-  if (!axi_manual && (rst_n || in_reset_settled)) axi.sense(asen_, adrv_, rst_n);
+  if (!axi_manual) axi.sense(asen_, adrv_, rst_n);
   if (!rst_n) ++reset_cycles_;
   for (auto& h : hooks) h();
   if (rst_n) log_service_step();
