@@ -2232,13 +2232,12 @@ void test_reset_axi(Harness& h) {
   h.hooks.push_back([&] {
     if (running) gen.tick();
     if (!watch || h.rst_n) return;
-    // registered outputs settle at the first edge of the reset
-    if (reset_cycles++ == 0) return;
     const AxiSense& s = h.axi_seen();
     if (s.awready || s.wready || s.arready || s.bvalid || s.rvalid)
       error("reset cycle %d: awready %d wready %d arready %d bvalid %d rvalid %d, expected all "
             "low (interface section 9)",
-            reset_cycles - 1, s.awready, s.wready, s.arready, s.bvalid, s.rvalid);
+            reset_cycles, s.awready, s.wready, s.arready, s.bvalid, s.rvalid);
+    ++reset_cycles;
   });
 
   const ResetRound rounds[] = {
