@@ -938,10 +938,12 @@ following table. P is the number of ports.
 ============================  ======================  =====================================
 Case                          Tests                   Fails on
 ============================  ======================  =====================================
-Core reset from random        Every test at its       In any reset cycle after the first
-initial state                 start, top2-regs,       edge: link_reset low, out_valid,
-                              top2-regs-adapt         out_cr_valid or an AXI4-Lite ready
-                                                      or valid high. top2-regs and
+Core reset from random        Every test at its       In any reset cycle, the first
+initial state                 start, top2-regs,       included, link_reset low or
+                              top2-regs-adapt         out_valid, out_cr_valid or an
+                                                      AXI4-Lite ready or valid high, and
+                                                      irq high from the second reset
+                                                      cycle. top2-regs and
                                                       top2-regs-adapt read every reset
                                                       value.
 Core reset under traffic      top2-core-reset,        link_reset falling before link_up is
@@ -1778,10 +1780,22 @@ top2-link-advert      pass    12,680 to 12,865  42 messages from U + 4 to U + 45
                                                 probe gave R + S.
 ====================  ======  ================  ==========================================
 
-The end checks of every test require the outputs of section 9 to be low,
-and link_reset high, in every reset cycle from the second on. Only
-top2-reset-pulse checks the first reset cycle, because the other tests reset
-for several cycles.
+The harness checks the outputs of section 9 in every reset cycle of every
+test, the first included, and also while a test drives the AXI4-Lite pins
+itself. out_valid, out_cr_valid and the five AXI4-Lite ready and valid
+outputs must be low and every link_reset high, and irq must be low from the
+second reset cycle. The first reset cycle is seen before any clock edge with
+rst_n low, so it fails an output that is only reset by the edge. Each rule
+was made to fail in a temporary copy of the harness that expected the
+opposite value in the first reset cycle, and irq high in the second.
+top2-smoke and top2-reset-pulse seed 1 then failed on each rule in exactly
+those cycles, top2-reset-pulse also in its one-cycle resets with the pins
+driven by the test. With the check, the nine entries that reset the core
+again after their start (top2-core-reset, top2-reset-busy, top2-reset-axi,
+top2-reset-refill, top2-reset-pulse, top2-regs, top2-regs-adapt,
+top2-csr-same-cycle and top2-probe-vcs) and the two link-edge entries passed
+seeds 1 to 3, and top2-smoke and top2-random passed seed 1, with ``bash
+dv/tb/run.sh 2 TEST SEED``. The other entries were not run for this change.
 
 The following outcomes are left open by the Interface Specification and are
 not checked. Section 7.4 gives the port and VC fields of a log entry
