@@ -696,10 +696,10 @@ mr_ibuf_route         full  4,699   2,756.3     41.1 %  0         0    262.4    
 mr_ibuf_store         full                                                                                                   fail, no result
 mr_ibuf_window_entry  full                                                                                                   fail, no result
 mr_ibuf_window_fit    full  9,225   916.3       39.1 %  0         0    224.2     104.3    562.8     94.5     19 min  3.4 GB  pass, rechecked
-mr_ibuf_window_ctrl   full  29,456  3,595.6     43.8 %  0         0    28.4      50.7     459.6     57.7     59 min  9.1 GB  pass, rechecked
+mr_ibuf_window_ctrl   full  29,790  3,661.6     44.7 %  0         0    -50.3     26.4     2.5       -34.8    71 min  9.0 GB  fail, setup and hold WC
 mr_ibuf_window_count  full                                                                                                   fail, no result
 mr_ibuf_window_send   full  11,742  1,256.2     42.9 %  0         0    -70.0     57.4     413.7     49.3     40 min  3.8 GB  fail, setup WC
-mr_ibuf_window_pick   full  5,008   504.8       61.2 %  0         0    -66.9     56.4     437.0     94.8     34 min  4.1 GB  fail, setup WC
+mr_ibuf_window_pick   full  4,148   410.9       49.8 %  0         0    20.7      56.7     246.6     92.2     10 min  2.2 GB  pass
 mr_ibuf_order         full  3,156   430.9       42.9 %  0         0    579.0     49.4     738.2     31.1     15 min  1.8 GB  pass, rechecked
 mr_csr                td2   18,181  2,450.4     42.8 %  0         0    617.8     47.5     759.2     47.9     57 min  6.1 GB  pass, rechecked
 mr_tile_slots         td2                                                                                                    fail, no result
@@ -711,16 +711,20 @@ mr_tile_rowbuf        full                                                      
 mr_tile_xbar          td2   6,348   805.3       47.5 %  0         0    192.0     52.0     568.7     46.9     15 min  2.9 GB  pass, rechecked
 ====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  ======  ===============
 
-Fifteen of the 26 units and parts pass. mr_ibuf_window_pick fails setup at
-WC by 66.9 ps on a path with no flop in the part, from the cand input to
-the win output through the age pick of the eight VC candidates, and
-mr_ibuf_window_send by 70.0 ps on such a path from busy_buf to sel_entry.
-The shared boundary of section 1.2 gives each of these paths 40 % of the
-period, while in the window the pick path starts in mr_ibuf_window_ctrl,
-whose own run charges its share of the same path (entry_has_alt to
-pick_cand) to its output budget. These parts need boundaries of their own
-whose budgets for each crossing add up to one period, as the parts of mr_col
-have (section 2.7). mr_tile_rowbuf was
+Fifteen of the 26 units and parts pass. mr_ibuf_window_pick and
+mr_ibuf_window_ctrl were laid out again with the request choice budgets of
+section 2.7, mr_ibuf_window_pick on revision a41c0c7 and
+mr_ibuf_window_ctrl on revision f1661b2, each with ``PNR_CORES=3
+scripts/pnr.sh UNIT`` beside two to three other layouts. Their rows above
+are those runs. With the shared boundary mr_ibuf_window_pick had failed
+setup at WC by 66.9 ps from cand to win, and with its own it passes with
+20.7 ps at win[16]. mr_ibuf_window_ctrl, which had passed with the shared
+boundary, now fails setup at WC by 50.3 ps from the window input
+order_hold[13] to pick_cand[54], by 14.1 ps from pick_win[18] to age_q, and
+hold at WC by 34.8 ps. Its detailed router went from 10,025 violations
+after the first pass to none. mr_ibuf_window_send fails setup at WC by
+70.0 ps from busy_buf to sel_entry with the shared boundary, and it has no
+boundary of its own (section 2.7). mr_tile_rowbuf was
 stopped by the out-of-memory killer of the kernel at 7.1 GB in its detailed
 routing, when a CI run shared the machine. mr_ibuf_window_entry was still
 in detailed routing when this table was taken, and mr_ibuf_store, mr_ibuf_window_count, mr_tile_slots, mr_col_alloc
@@ -1075,12 +1079,13 @@ mr_col_alloc          full  Not run with its unit SDC, the run with the shared
 mr_col_out            full  Stopped by hand in detailed routing, first pass
 mr_col_buf            full  Not run
 mr_ibuf_store         full  Not laid out on the RTL of this release
-mr_ibuf_window_entry  full  Not laid out yet (section 2.8)
+mr_ibuf_window_entry  full  Not laid out yet, with its unit SDC of this
+                            section
+mr_ibuf_window_ctrl   full  Setup fails by 50.3 ps and hold by 34.8 ps at
+                            WC with the request choice budgets (section 2.5)
 mr_ibuf_window_count  full  Not laid out yet (section 2.8)
-mr_ibuf_window_send   full  Setup fails by 70.0 ps on a path with no flop
-                            (section 2.5)
-mr_ibuf_window_pick   full  Setup fails by 66.9 ps on a path with no flop
-                            (section 2.5)
+mr_ibuf_window_send   full  Setup fails by 70.0 ps on a path with no flop,
+                            no boundary of its own (section 2.5)
 mr_tile_slots         td2   Not laid out on the RTL of this release
 mr_tile_rowbuf        full  Stopped by the out-of-memory killer in detailed
                             routing (section 2.5)
@@ -1205,6 +1210,139 @@ mr_col_out and mr_col_load would hold about 2,740 and 1,850 pin positions,
 scaled from the 2,860 of the mr_col_alloc floorplan for 1,752.5 um2. Their
 settings files therefore set CORE_UTILIZATION to 9 and 25, which leaves
 about 15 % of the positions spare.
+
+The request choice of mr_ibuf_window also crosses parts with no flop at
+either end. mr_ibuf_window_ctrl forms the candidates (pick_cand) from its
+entry flags and the fields of mr_ibuf_window_entry, and
+mr_ibuf_window_pick takes the oldest candidate of each VC and then the
+oldest VC. The winner returns in the same cycle to the request, age, wait
+and cancel registers of mr_ibuf_window_ctrl. The winning VC and the place
+of its candidate also select the request fields in mr_ibuf_window_entry,
+which go to the request register. With the shared budgets each part took
+40 % of the period for its share of this path, and mr_ibuf_window_pick
+failed (section 2.5).
+
+To find the split, the window was synthesized with the synthesis step of
+the flow with its seven parts kept as modules, and timed with OpenSTA at WC
+with ideal clocks and ``syn/mr_unit.sdc`` at the ports of the window. The
+settings file of that run included ``syn/pnr.mk`` and set
+SYNTH_HIERARCHICAL to 1, SYNTH_MINIMUM_KEEP_SIZE above the size of the
+window and SYNTH_KEEP_MODULES to the parts by the names that slang gives
+them (for example ``mr_ibuf_window_pick$mr_ibuf_window.u_pick``). The
+names must be set in a file, because the shell of the flow expands a dollar
+sign given on the command line. The run took 6 minutes and 0.55 GB. The
+worst paths through the ports of mr_ibuf_window_pick are listed in the
+following table, with the time spent in each part in ps.
+
+===============  ===============  =====  =====  =====  =====  ======
+Path             Ends             ctrl   pick   entry  ctrl   Slack
+===============  ===============  =====  =====  =====  =====  ======
+Through win      order_hold[15]   317    965           203    81.7
+                 to wait_q[117]
+Through vc_win   order_hold[15]   317    903    198    29     111.3
+                 to req[10]
+===============  ===============  =====  =====  =====  =====  ======
+
+order_hold is an input of the window and starts at 775.9 ps, as the shared
+budget gives it. Each part was then timed alone from the same netlist. In
+mr_ibuf_window_ctrl, pick_cand follows entry_has_alt by 570 ps, because the
+cancel candidates of all 64 entries are reduced to one flag that selects
+between the two candidate sets. The other inputs of the choice (entry_drop,
+order_hold, entry_bank, entry_ordered and slot_ok) reach pick_cand in 227 to
+327 ps. pick_win reaches the wait registers in 266 ps plus setup, and the
+request fields reach the request register in about 30 ps.
+mr_ibuf_window_pick takes 961 ps from cand to win, and mr_ibuf_window_entry
+275 ps from pick_vc to the request fields. entry_has_alt leaves route_q
+through one buffer 135 ps after the clock, so it gets an early budget of its
+own. At the shared 30 % its 570 ps alone would leave the rest of the path
+too little of the period.
+
+The settings files and SDCs of these three parts
+(``syn/pnr/mr_ibuf_window_pick``, ``_ctrl`` and ``_entry``, ``.mk`` and
+``.sdc``) give the ports of the request choice the budgets listed in the
+following table. The budgets of each crossing add up to the period. An
+output that the next part takes without a flop is captured by a virtual
+clock, clk_recv, with the 70 ps latency of clk_send, so that the receiving
+part starts exactly where the budget of the sending part ends.
+
+====================  ======================================  ======================
+Part                  Ports                                   Maximum delay
+====================  ======================================  ======================
+mr_ibuf_window_entry  entry_has_alt (outputs)                 80 % of the period
+mr_ibuf_window_ctrl   entry_has_alt                           20 %
+mr_ibuf_window_ctrl   pick_cand (outputs)                     53 %, from clk_recv
+mr_ibuf_window_pick   cand                                    47 %
+mr_ibuf_window_pick   win, any, vc_win (outputs)              10 %, from clk_recv
+mr_ibuf_window_ctrl   pick_win, pick_any, pick_vc             90 %
+mr_ibuf_window_entry  pick_vc                                 90 %
+mr_ibuf_window_pick   vc_place (outputs)                      35 %, from clk_recv
+mr_ibuf_window_ctrl   pick_place                              65 %
+mr_ibuf_window_entry  pick_place                              65 %
+mr_ibuf_window_entry  pick_port, pick_out_vc, pick_length,    0 %, from clk_recv
+                      pick_has_alt, pick_order (outputs)
+mr_ibuf_window_ctrl   pick_port, pick_out_vc, pick_length,    100 %
+                      pick_has_alt, pick_order
+====================  ======================================  ======================
+
+The candidates are due at 47 % because the other inputs of the choice keep
+the shared 30 %, which leaves mr_ibuf_window_ctrl 400 ps before cand and
+mr_ibuf_window_pick 1,012 ps for its 961 ps. The request fields are due at
+the next edge of clk_recv. The request register takes them behind the
+insertion delay of the tree of mr_ibuf_window_ctrl (173 to 208 ps at WC in
+its earlier layout), and so do the wait registers, which pick_win reaches
+2,454 ps after the edge with ideal clocks. These paths therefore close only
+with the tree of the capturing part, as every input path does under the
+shared budgets (section 1.2). mr_ibuf_window_entry has 235 ps for the 275 ps
+that its synthesis gives the request fields, which its timing repair must
+make up. The ports of mr_ibuf_window_pick that come straight from flops of
+mr_ibuf_window_ctrl (older and age) keep the shared budgets.
+
+mr_ibuf_window_pick passes with these budgets, with 20.7 ps at WC, and
+mr_ibuf_window_ctrl does not (section 2.5). Its setup fails at WC by 50.3 ps
+from order_hold, which leaves the shared input budget at 775.9 ps and
+reaches pick_cand 450 ps later against the 400 ps of the split, and by 14.1
+ps from pick_win to age_q. Its hold fails at WC by 34.8 ps from pick_port to
+the request register, whose clock arrives 195.6 ps after the edge. The
+request fields change early, when route_q changes, and settle late, when
+pick_vc arrives, so the hold buffers that the register needs for the early
+path also delay a late path whose budget ends at the clock edge. Only a part
+that holds both the read and the register could pad the early path alone.
+The request choice therefore does not close part by part with these
+crossings, although the window meets it in synthesis with 111 ps to spare.
+mr_ibuf_window_entry was not laid out with its budgets, because the split
+had already failed in mr_ibuf_window_ctrl. Reading the request fields in the
+next cycle from the registered tag would take the read off this path, and
+laying out the window as one block with its parts as macros (section 2.8)
+would time the path whole. Neither has been done.
+
+mr_ibuf_window_send has no boundary of its own. Its worst paths through
+the window, timed in the same way, are listed in the following table, with
+the time in ps before, in and after the part.
+
+==============  ================  ==================  ======  =====  =====  ======
+From            Through           To                  Before  send   After  Slack
+==============  ================  ==================  ======  =====  =====  ======
+entry_buf[179]  sel_entry, ctrl   sel_age[9]          145     950    477    74.8
+entry_buf[179]  sel_entry, entry  sel_route[38]       145     950    457    94.7
+gnt[10]         fast_entry, ctrl  sel_age[9]          776     828    516    -489.8
+gnt[10]         fast_entry,       busy_buf register   776     828    492    221.0
+                entry             of mr_ibuf_room
+==============  ================  ==================  ======  =====  =====  ======
+
+The inputs of the dispatch choice come from flops of mr_ibuf_window_entry
+(entry_buf, entry_class), mr_ibuf_room (busy_buf), mr_ibuf_window_fit
+(room_fit) and mr_ibuf_window_ctrl (granted_live, drop_cand) within 100 to
+200 ps. Its outputs select the fields of the sent packet in
+mr_ibuf_window_entry and mr_ibuf_window_ctrl through reads of all 64
+entries, which lead to the outputs of the window. The fast start takes a
+grant from the input of the window at 30 % of the period to sel_age
+490 ps after the 70 % at which the shared budget wants the outputs of the
+window, although the same path meets the room register inside the window
+with 221 ps to spare and goes on into the queue register of
+mr_ibuf_dispatch through one select. A split of these paths needs budgets
+in mr_ibuf_window_entry, mr_ibuf_room, mr_ibuf_window_fit,
+mr_ibuf_window_ctrl and mr_ibuf_dispatch as well, and a layout of each,
+which has not been done. mr_ibuf_window_send keeps the shared SDC.
 
 The whole mr_col at TILE_DIM 2 was laid out on revision 14d4ccf. Timing
 repair at global routing left -226.1 ps at WC on credit.charge_pool. That
@@ -1470,9 +1608,12 @@ section 1.2 charged to it. In the window entry_has_alt comes straight from
 route_q, so the budget is conservative for this path. The worst path of
 mr_ibuf_window_fit runs from room_next to room_fit_next.
 
+These results were taken with the shared boundary. mr_ibuf_window_ctrl was
+laid out again with the request choice budgets of section 2.7 and then
+failed, and mr_ibuf_window_pick passed with them (section 2.5).
 mr_ibuf_window_entry and mr_ibuf_window_count have not been laid out, and
-mr_ibuf_window_send and mr_ibuf_window_pick fail setup on paths with no flop
-in the part (section 2.5), so make pnr still fails for mr_ibuf.
+mr_ibuf_window_send fails setup on a path with no flop in the part, so make
+pnr still fails for mr_ibuf.
 
 The split has the following costs.
 
