@@ -5,10 +5,11 @@
 module mr_cong
   import mr_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    mr_cong_if.cong cong[NUM_PORTS],
-    mr_cfg_if.cong cfg
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    output logic           [TILE_DIM-1:0][NUM_PORTS-1:0][METRIC_BITS-1:0] row_metrics,
+           mr_cong_if.cong                                                cong       [NUM_PORTS],
+           mr_cfg_if.cong                                                 cfg
 );
 
   typedef logic [METRIC_BITS-1:0] metric_t;
@@ -82,7 +83,12 @@ module mr_cong
   // Row stage
   // --------------------------------------------------------------------------
   // Every tile row keeps its own copy of all metrics and of the field, which
-  // the inputs and outputs of that row read.
+  // the inputs and outputs of that row read. The metric copies leave on one
+  // bus per row, and mr_top wires each bus to the inputs of its row.
+  //
+  // The copies are equal, and synthesis merges them unless their flops are
+  // marked to be kept (syn/pnr/mr_cong.tcl). Each copy is meant to sit at
+  // its row, so that the wire across the core ends at a flop.
   logic   [NUM_PORTS-1:0][METRIC_BITS-1:0] row_metric_q[TILE_DIM];
   field_t                                  row_field_q [TILE_DIM];
   field_t                                  all_field;
@@ -112,9 +118,12 @@ module mr_cong
     end
   end
 
+  for (genvar r = 0; r < TILE_DIM; r++) begin : g_row
+    assign row_metrics[r] = row_metric_q[r];
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign cong[p].metrics = row_metric_q[p/TILE_DIM];
-    assign cong[p].field   = row_field_q[p/TILE_DIM];
+    assign cong[p].field = row_field_q[p/TILE_DIM];
   end
 
   // --------------------------------------------------------------------------

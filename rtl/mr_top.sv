@@ -263,12 +263,20 @@ module mr_top
   // --------------------------------------------------------------------------
   // Congestion metrics and field
   // --------------------------------------------------------------------------
+  logic [TILE_DIM-1:0][NUM_PORTS-1:0][METRIC_BITS-1:0] row_metrics;
+
   mr_cong u_cong (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cong (cong_if),
-      .cfg  (cfg_if[0])
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .row_metrics(row_metrics),
+      .cong       (cong_if),
+      .cfg        (cfg_if[0])
   );
+
+  // row bus to the inputs of its row
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_metrics
+    assign cong_if[p].metrics = row_metrics[p/TILE_DIM];
+  end
 
   // --------------------------------------------------------------------------
   // Configuration and status

@@ -5,16 +5,17 @@
 module mr_cong_chk
   import mr_pkg::*;
 (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic       [NUM_PORTS-1:0]                    out_cr_valid,
-    input logic       [NUM_PORTS-1:0][      VC_BITS-1:0] out_cr_vc,
-    input logic       [NUM_PORTS-1:0]                    out_cr_pool,
-    input logic       [NUM_PORTS-1:0][CR_COUNT_BITS-1:0] out_cr_count,
-    input logic       [NUM_PORTS-1:0][    CONG_BITS-1:0] out_cr_cong,
-          mr_cong_if                                     cong        [NUM_PORTS],
-          mr_crret_if                                    crret       [NUM_PORTS],
-          mr_cfg_if                                      cfg
+    input logic                                                           clk,
+    input logic                                                           rst_n,
+    input logic       [NUM_PORTS-1:0]                                     out_cr_valid,
+    input logic       [NUM_PORTS-1:0][      VC_BITS-1:0]                  out_cr_vc,
+    input logic       [NUM_PORTS-1:0]                                     out_cr_pool,
+    input logic       [NUM_PORTS-1:0][CR_COUNT_BITS-1:0]                  out_cr_count,
+    input logic       [NUM_PORTS-1:0][    CONG_BITS-1:0]                  out_cr_cong,
+    input logic       [ TILE_DIM-1:0][    NUM_PORTS-1:0][METRIC_BITS-1:0] row_metrics,
+          mr_cong_if                                                      cong        [NUM_PORTS],
+          mr_crret_if                                                     crret       [NUM_PORTS],
+          mr_cfg_if                                                       cfg
 );
 
   // A copy is two cycles behind the metric register, which is itself one
@@ -93,6 +94,16 @@ module mr_cong_chk
   end
 
   // --------------------------------------------------------------------------
+  // Row buses
+  // --------------------------------------------------------------------------
+  for (genvar r = 0; r < TILE_DIM; r++) begin : g_row
+    a_row_metrics :
+    assert property (@(posedge clk) disable iff (!rst_n || !history_q[COPY_LAG])
+        row_metrics[r] == metric_q[COPY_LAG-1])
+    else $error("%m: metric bus of tile row %0d is not %0d cycles behind", r, COPY_LAG);
+  end
+
+  // --------------------------------------------------------------------------
   // Per port
   // --------------------------------------------------------------------------
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -110,7 +121,7 @@ module mr_cong_chk
     assign port_up  = crret[p].port_up;
     assign zero_msg = out_cr_valid[p] && (out_cr_count[p] == '0);
 
-    // copies
+    // copies, through the row bus wiring of mr_top
     a_metric_copy :
     assert property (@(posedge clk) disable iff (!rst_n || !history_q[COPY_LAG])
         cong[p].metrics == metric_q[COPY_LAG-1])
@@ -196,6 +207,7 @@ bind mr_top mr_cong_chk u_mr_cong_chk (
     .out_cr_pool (out_cr_pool),
     .out_cr_count(out_cr_count),
     .out_cr_cong (out_cr_cong),
+    .row_metrics (row_metrics),
     .cong        (cong_if),
     .crret       (crret_if),
     .cfg         (cfg_if[0])

@@ -12,7 +12,8 @@ interface mr_cong_if;
   logic                                    up;
 
   // every output's metric as seen by this port's input, at most four cycles
-  // after the event that changed it
+  // after the event that changed it, wired in mr_top from the row bus of
+  // mr_cong
   logic [  NUM_PORTS-1:0][METRIC_BITS-1:0] metrics;
 
   // congestion field for this port's credit messages
@@ -27,14 +28,7 @@ interface mr_cong_if;
 
   modport tx(output metric, output up, output order_busy, input field);
 
-  modport cong(
-      input metric,
-      input up,
-      input order_busy,
-      output metrics,
-      output field,
-      output order_busy_any
-  );
+  modport cong(input metric, input up, input order_busy, output field, output order_busy_any);
 
   modport adapt(input metrics);
 
