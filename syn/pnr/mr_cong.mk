@@ -5,33 +5,28 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))../pnr.mk
 
 # ----------------------------------------------------------------------------
-# Floorplan and pins
+# Synthesis
 # ----------------------------------------------------------------------------
-# The unit hands every output's metric to every input, 34,051 ports for about
-# 3,100 um2 of cells, so the die is sized by its pins. They are placed on
-# every track of M4 and M6 at the sides and of M5 and M7 at the top and
-# bottom, which gives 36.5 positions per um of edge. A 280 um die thus holds
-# 40,592 positions, and the ports fill 84 % of them. The die was shrunk from
-# 400 um to halve the rails that the detailed router reads, but the router
-# still grew by 4 to 5 GB a minute in its first pass and has not finished.
+# The row copies are kept, one bank of flops per tile row (syn/pnr/mr_cong.tcl).
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/pnr/mr_cong.tcl
+
+# ----------------------------------------------------------------------------
+# Floorplan
+# ----------------------------------------------------------------------------
+# The die is sized by its ports at the default pin spacing of two tracks on M4
+# and M5, about 10.3 positions per um of edge, so that the ports take about
+# two thirds of the positions. At full size 5,379 ports on 2,390 um2 of cells
+# get a 200 um die, and at TILE_DIM 4, 835 ports on 375 um2 a 36 um die.
 export CORE_UTILIZATION =
-export DIE_AREA         = 0 0 280 280
-export CORE_AREA        = 2 2 278 278
-export IO_PLACER_H      = M4 M6
-export IO_PLACER_V      = M5 M7
-export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+ifeq ($(PNR_TILE_DIM),4)
+  export DIE_AREA  = 0 0 36 36
+  export CORE_AREA = 2 2 34 34
+else
+  export DIE_AREA  = 0 0 200 200
+  export CORE_AREA = 2 2 198 198
+endif
 
 # ----------------------------------------------------------------------------
-# Placement
+# Clock tree
 # ----------------------------------------------------------------------------
-# Every path had more than 400 ps of setup slack after synthesis, while the
-# timing-driven mode of global placement times the 34,051 ports again at each
-# of its steps, so the placement is driven by wire length and routability.
-export GPL_TIMING_DRIVEN = 0
-
-# Left to itself, the placement with pins spreads the 1,142 flops toward their
-# ports around the die edge, and their clock tree grows to the size of the
-# die. The flops are held where the placement without pins put them, near the
-# centre, and released after global placement (syn/pnr/mr_cong.tcl).
-export PRE_GLOBAL_PLACE_TCL  = $(SYN_DIR)/pnr/mr_cong.tcl
-export POST_GLOBAL_PLACE_TCL = $(SYN_DIR)/pnr/mr_cong.tcl
+export PRE_CTS_TCL = $(SYN_DIR)/pnr/mr_cong.tcl

@@ -1,30 +1,29 @@
 # ============================================================================
-# mr_cong.tcl : flop cluster held through global placement
+# mr_cong.tcl : kept row copies and hold repair limit
 # ============================================================================
 
-# Sourced before and after the global placement with pins. The first call
-# fixes every flop where the placement without pins left it, near the centre
-# of the die, and the second call releases them for legalization. The port
-# buffers are pulled out to the pins while the flops and their clock tree stay
-# within the cluster.
-set block [ord::get_db_block]
-set flops {}
-foreach inst [$block getInsts] {
-  if {[[$inst getMaster] isSequential]} {
-    lappend flops $inst
+# ----------------------------------------------------------------------------
+# Synthesis (Yosys, SYNTH_CANONICALIZE_TCL)
+# ----------------------------------------------------------------------------
+# The row copies of the metrics, field and busy flags hold equal values, and
+# opt_merge would fold each set into one bank that drives every row. Their
+# flops are marked to keep one bank per tile row, as the core places them.
+if {[info commands ord::get_db_block] eq ""} {
+  foreach copy {row_metric_q row_field_q row_busy_q} {
+    select -assert-min 1 w:$copy %ci1 t:*dff %i
+    setattr -set keep 1 w:$copy %ci1 t:*dff %i
   }
+  return
 }
 
-if {[llength $flops] == 0} {
-  error "mr_cong.tcl found no flops"
+# ----------------------------------------------------------------------------
+# Clock tree (OpenROAD, PRE_CTS_TCL)
+# ----------------------------------------------------------------------------
+# The 4,768 flops take a tree of six to seven levels, which reaches the 624
+# flops fed straight from an input far later than the shared boundary's
+# input hold time. The hold buffers they need pass the resizer's default
+# limit of 20 % of the instances, so the limit is raised for this step.
+rename repair_timing_helper repair_timing_flow
+proc repair_timing_helper {args} {
+  repair_timing_flow {*}$args -max_buffer_percent 60
 }
-
-if {[[lindex $flops 0] getPlacementStatus] eq "FIRM"} {
-  set status PLACED
-} else {
-  set status FIRM
-}
-foreach inst $flops {
-  $inst setPlacementStatus $status
-}
-puts "mr_cong.tcl: [llength $flops] flops set to $status"
