@@ -47,7 +47,8 @@ column o mod TILE_DIM.
 2 Unit boundaries
 =================
 
-Every boundary except that of the tile is a SystemVerilog interface with
+Every boundary except that of the tile and the metric buses of mr_cong is a
+SystemVerilog interface with
 modports (``rtl/if``). Unless a row below says otherwise, a signal is driven
 from a flop in the unit that drives it, and the receiving unit may use it
 combinationally in its first stage. A ready signal may be combinational, but
@@ -74,6 +75,12 @@ In mr_top the column interfaces are indexed by ``column * TILE_DIM +
 local output`` rather than by output number, so that each tile connects to a
 contiguous slice. Tile (r, c) drives element r of the arrays in each of its
 column interfaces and element c of the arrays in each of its row interfaces.
+
+The metrics of mr_cong_if are driven by mr_top and not by a modport. mr_cong
+has one plain output per tile row (row_metrics, TILE_DIM x NUM_PORTS x
+METRIC_BITS bits), and mr_top assigns row r to cong_if[p].metrics of the
+TILE_DIM ports of that row. The field and order_busy_any stay on the cong
+modport, one copy per port.
 
 The tile has packed ports indexed by local input and local output, and takes
 its column number on the col_id input. One tile module therefore serves every
@@ -1194,8 +1201,10 @@ mr_cong carries the metrics to the inputs in two register stages. The column
 stage keeps one bank per tile column with the metrics of that column's
 outputs (o mod TILE_DIM equal to the column), so each metric travels only
 along its own column. The row stage keeps one bank per tile row with every
-metric, filled from the TILE_DIM column banks, and every input of the row
-reads its row's bank through cong_if[p].metrics.
+metric, filled from the TILE_DIM column banks. Row bank r leaves mr_cong on
+row_metrics[r], and mr_top wires it to cong_if[p].metrics of every input of
+row r. The fan-out to the ports is wiring outside the unit, so mr_cong has
+4,096 metric outputs at full size rather than 32,768.
 
 This scheme was chosen because it is regular wiring that a layout can place
 as column trunks and row trunks. A direct copy per input would be a crossbar
@@ -1213,8 +1222,20 @@ Column stage                   t + 3      mr_cong col_metric_q
 Row stage, read by the inputs  t + 4      mr_cong row_metric_q
 =============================  =========  ================================
 
-The bound checker mr_cong_chk asserts that every input's copy of every
-metric equals that output's metric register of exactly two cycles before.
+The bound checker mr_cong_chk asserts that every row bus and every input's
+copy of every metric equal that output's metric register of exactly two
+cycles before.
+
+The row banks hold equal values, and Yosys merges equal flops, which would
+leave one bank of 512 flops driving the inputs of every row. The banks are
+kept as separate flops, because in the core each one is placed at its own
+row. The wire across the core then runs from the column stage to the row
+bank with no logic on it, and the cost compare of mr_adapt (stage A1) starts
+from a flop next to its input. A merged bank would add that wire to the
+compare path and load each flop with the inputs of all rows. The layout
+flow of mr_cong marks the flops of the row banks, and of the row copies of
+the field and busy flags, to be kept (``syn/pnr/mr_cong.tcl``), which gives
+the unit 4,768 flops at full size instead of 1,142.
 
 8.3 Field
 ---------

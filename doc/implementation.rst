@@ -399,9 +399,11 @@ macros, of which the slots take 4.0 mm2 and the rest of mr_tile_slots
 rows of this release the estimate rises to about 13.2 mm2, most of it the 3,363 um2
 that each mr_tile_switch gained. The macros number 2,560 (the group tables of mr_route, and the
 flit, sideband, link, free list, descriptor and wait RAMs of mr_ibuf). This
-is an estimate. It leaves out placement, buffering and wires. Yosys merges the identical row banks of mr_cong
+is an estimate. It leaves out placement, buffering and wires. The mr_cong
+row was taken on the RTL before the metric row buses, with a copy of every
+metric for each port. make synth merges the identical row banks of mr_cong
 into one bank, so its flop count is that of one column stage and one row
-bank.
+bank, while the layout keeps one bank per tile row (section 2.7).
 
 1.5 Runs that did not finish
 ----------------------------
@@ -897,10 +899,13 @@ and the link up from the start failed the test, with the credit counters,
 the event output and the metric unknown. On the mr_tx layout of the table
 above, ``scripts/pnr_gate.sh mr_tx`` passed again in 43 cycles.
 
-mr_cong has no result. Its first run at full size failed timing at the
-clock tree. The second and third, with pins on every track of M4 to M7 and
-its flops held together, met timing on the global routes and stopped for the
-memory of the detailed router (section 2.7).
+mr_cong has no result. With one copy of the metrics per port, its first run
+at full size failed timing at the clock tree, and the second and third, with
+pins on every track of M4 to M7 and its flops held together, met timing on
+the global routes and stopped for the memory of the detailed router. With
+one metric bus per tile row it has 5,379 ports, and its runs again met
+timing on the global routes and were stopped in the first pass of the
+detailed router, whose memory grew as before (section 2.7).
 
 2.6 Top-level netlist
 ---------------------
@@ -1069,7 +1074,7 @@ listed in the following table.
 ====================  ====  ==================================================
 Unit                  Size  State
 ====================  ====  ==================================================
-mr_cong               full  Detailed router out of memory
+mr_cong               full  Detailed router stopped for memory
 mr_col_alloc          full  Not run with its unit SDC, the run with the shared
                             SDC fails the split budget of the charge
 mr_col_out            full  Stopped by hand in detailed routing, first pass
@@ -1086,13 +1091,14 @@ mr_tile_rowbuf        full  Stopped by the out-of-memory killer in detailed
                             routing (section 2.5)
 ====================  ====  ==================================================
 
-mr_cong hands every output's metric to every input, which gives it 34,051
-ports for about 3,100 um2 of cells at TILE_DIM 8. At 40 % utilization its
-die edge held 3,772 pin positions at the default spacing of two tracks on
-M4 and M5, and place_pins stopped (PPL-0024) after asking for 3,269 um of
-edge. The unit has been laid out three times at full size, each time with
-``PNR_CORES=3 scripts/pnr.sh mr_cong`` beside other layouts. The settings
-of the three runs are listed in the following table.
+Up to this release mr_cong gave every input its own copy of every output's
+metric, which gave it 34,051 ports for about 3,100 um2 of cells at TILE_DIM
+8. At 40 % utilization its die edge held 3,772 pin positions at the default
+spacing of two tracks on M4 and M5, and place_pins stopped (PPL-0024) after
+asking for 3,269 um of edge. On that RTL the unit was laid out three times
+at full size, each time with ``PNR_CORES=3 scripts/pnr.sh mr_cong`` beside
+other layouts. The settings of the three runs are listed in the following
+table.
 
 =========================  ======================  ======================  ======================
 Setting                    First run               Second run              Third run
@@ -1151,12 +1157,99 @@ met, and neither has a result. In each, the router held 3.4 GB (2.8 GB on
 280 um) after track assignment and then grew by 4 to 5 GB a minute from the
 start of its first pass, before the first tenth of the pass was reported.
 The third run halved the V1 shapes of the rails (16.1 to 7.8 million) but
-not the rate of growth, so the memory does not follow the core area. The
-34,051 boundary pins at the minimum spacing may be the cause, which has not
-been checked. A run with two tracks between pins on the same four layers (a
-die of about 520 um) is the next to try, with the router's memory watched.
-Laying the unit out at TILE_DIM 2, as for the units whose size grows with
-TILE_DIM, remains the fallback and would need a decision of its own.
+not the rate of growth, so the memory does not follow the core area.
+
+The 34,051 ports came from the fan-out of eight identical row banks to the
+64 ports, which Yosys had merged into one bank of 512 flops with 64 output
+pins on each flop. mr_cong now drives one metric bus per tile row, and
+mr_top wires each bus to the ports of its row (the Microarchitecture
+document, section 8.2). This leaves 5,379 ports. The layout settings
+(``syn/pnr/mr_cong.mk``) keep the eight row banks and the row copies of the
+field and busy flags as flops of their own, 4,768 flops in all, with
+``syn/pnr/mr_cong.tcl`` as the canonicalize step of synthesis. The die is
+sized for the default pin spacing, so that the ports take about two thirds
+of the pin positions, and the flops are no longer held in global placement.
+The change touches ``rtl/if/mr_cong_if.sv``, which is in the manifest of
+mr_tx, so the mr_tx result must be rechecked (section 2.2), which has not
+been done.
+The runs on this RTL were made with ``PNR_CORES=3 scripts/pnr.sh
+mr_cong`` beside two to three other layouts, with pins at the default
+spacing of two tracks. Their settings are listed in the following table.
+
+=================  ================  ================  ================  ================
+Setting            Trial             Fourth run        Fifth run         Sixth run
+=================  ================  ================  ================  ================
+Size               TILE_DIM 4        full              full              full
+Die                36 by 36 um       200 by 200 um     200 by 200 um     110 by 110 um
+Pin layers         M4 and M5         M4 and M5         M4 and M5         M4, M6 and
+                                                                         M5, M7
+Ports, pin         835 in 1,436      5,379 in 8,272    5,379 in 8,272    5,379 in 7,896
+positions
+Flops              704               4,768             4,768             4,768
+Hold buffer limit  20 % of the       20 %              60 %              60 %
+at the clock tree  instances
+=================  ================  ================  ================  ================
+
+The trial was run with ``PNR_TILE_DIM=4``, so its result lies in the td4
+variant of the flow. It routed clean in 9 minutes with a peak of 1.9 GB,
+set by the detailed router. The router held between 1.1 and 1.8 GB through
+its first pass, with no growth from one tenth to the next, and went from
+325 violations after the first pass to 15, 1 and none. The clock tree of
+704 flops had 2 to 3 levels and an average sink wire of 56.5 um, and hold
+repair inserted 73 buffers at the clock tree and 10 after global routing.
+Its worst slacks were 1,164.2 ps of setup at WC and 46.8 ps of hold at BC.
+
+The fourth run stopped at the clock tree after 3 minutes. The tree of 4,768
+flops had 6 to 7 levels of BUFx24 and an average sink wire of 314.3 um, and
+at BC it reached sel_q[62] 368.9 ps after the clock edge, 111.2 ps of it at
+the output of the root buffer. Every flop fed straight from an input (sel_q,
+col_metric_q, col_field_q and col_busy_q, 624 flops) therefore failed hold
+against the shared boundary, where the input arrives 130 ps after the edge,
+by up to 220.9 ps at BC and 344.3 ps at WC. Hold repair found 1,166
+endpoints, row flops among them, and stopped at the resizer's limit of 20 %
+of the instances (RSZ-0060) after 3,717 buffers, at -217.5 ps. Smaller sink
+clusters and repeaters on the tree, tried on the placed netlist of that run,
+left the clock latency between 250 and 555 ps over the two corners. On a die
+of 150 um the flops fed from inputs still failed hold by up to 221.8 ps, so
+they need hold buffers on any die that holds the pins. Holding the flops
+together as in the earlier runs made global placement diverge (GPL-0305).
+``syn/pnr/mr_cong.tcl`` therefore also raises the hold buffer limit of the
+repair at the clock tree to 60 %. The fifth run, with this limit, inserted
+10,146 hold buffers (26.5 % more area) in 66 s and met hold with the margin
+of 20 ps. The sixth run put the pins on four layers of a 110 um die, where
+the tree had 4 to 5 levels and an average sink wire of 176.9 um, and hold
+repair needed 3,317 buffers at 634 endpoints. The steps of the two runs that
+reached detailed routing are listed in the following table.
+
+====================  ==============================  ==============================
+Step                  Fifth run, 200 um               Sixth run, 110 um
+====================  ==============================  ==============================
+Clock tree            346 buffers in 6 to 7 levels,   296 buffers in 4 to 5 levels,
+                      average sink wire 314.3 um,     average sink wire 176.9 um,
+                      10,146 hold buffers at 1,166    3,317 hold buffers at 634
+                      endpoints                       endpoints
+Global routing        No setup or hold violation,     No setup or hold violation,
+                      0.19 m of wire, 3 min, 1.2 GB   0.12 m of wire, 18,852 cells
+                                                      of 2,899.0 um2, 3 min, 0.8 GB
+Worst setup, hold     Not recorded                    461.6 ps, 40.8 ps
+Detailed routing      1.5 GB after track              1.0 GB after track
+                      assignment, from 1.8 to 5.9 GB  assignment, from 1.0 to 4.4 GB
+                      in 41 s of the first pass       in 40 s after the first tenth
+                                                      of the first pass
+====================  ==============================  ==============================
+
+Both runs reached detailed routing after about 9 minutes, and neither has a
+result. The router grew by 5 to 6 GB a minute from the start of its first
+pass in both, as in the runs on the earlier RTL, while in the trial at
+TILE_DIM 4 it stayed under 1.9 GB. Both runs were stopped, because the
+memory left on the machine fell under 2 GB (to none and to 0.1 GB) while
+other layouts and a simulation shared it. At that rate the router would have
+passed 12 GB about a minute later, which is an estimate. The growth
+therefore follows neither the 34,051 ports, which are gone, nor the
+utilization (6 % of the core in the fifth run, 19 % in the sixth) nor the
+pin layers. What in the full-size netlist drives it has not been found. The
+flow up to the router takes about 9 minutes, so a run that finds out whether
+the router levels off needs the machine with at least 16 GB free.
 
 mr_col at TILE_DIM 2 synthesized to 82,917 cells, so it is laid out by its
 parts at full size. Each part was synthesized alone with the synthesis step

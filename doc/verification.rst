@@ -807,8 +807,8 @@ The following limits remain.
   are outside CI. top8-smoke passed on the RTL before the request window was
   rebuilt, and top8-directed has not run as an entry (section 2.3).
 - top2-cong-stale moves the metric through the neighbor's field (term F).
-  The other terms pass the same broadcast stages, whose copies mr_cong_chk
-  asserts in every test (Microarchitecture document, section 8.2).
+  The other terms pass the same broadcast stages, whose row buses and
+  per-input copies mr_cong_chk asserts in every test (Microarchitecture document, section 8.2).
 - top2-cong-stale counts from the head on in_data to stage A1, which reads
   the metrics two cycles later (Microarchitecture document, sections 4 and
   9.1). A head from 2 cycles after the field message on must go Valiant,
@@ -1949,9 +1949,31 @@ Window split against 3098c57             Equivalent                          abo
 (``scripts/equiv_window.sh``)
 =======================================  ==================================  =========
 
+After the metric row buses of mr_cong (the Microarchitecture document,
+section 8.2), the runs listed in the following table were made on that
+RTL. The lint lines are the commands of ``scripts/lint.sh`` for those tops,
+not ``make lint`` as a whole.
+
+=======================================  ==================================
+Run                                      Result
+=======================================  ==================================
+Verilator and slang lint of mr_top at    Pass, no warning
+TILE_DIM 2, of mr_cong and mr_adapt
+alone at 2, 4 and 8, slang of mr_top
+at 8
+The eleven ``scripts/elab.sh`` runs      Pass
+of ``make elab``
+``TEST_FILTER`` of every top2 test       17 passed, 0 failed
+named for cong, adapt, perf or smoke,
+with top2-random and build-td2
+Row stage fed from the metric inputs,    a_row_metrics and a_metric_copy
+one cycle early, with top2-cong-field    fail, the test fails
+=======================================  ==================================
+
 The following were not run in this release:
 
 - the full-size runs of the table on the RTL of this release,
+- the Verilator lint of mr_top at TILE_DIM 4 after the metric row buses,
 - ``make test-full`` as a whole on the present list, and top8-directed,
 - a proof of the tile wait bounds above TILE_DIM 2,
 - unit-tile with seeds 2 and 3 on the RTL of this release. Seed 2 at
