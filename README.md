@@ -79,10 +79,14 @@ alternate rule and the round-robin move reads. The later RTL changes are
 the intake of a flit in the two cycles at a link_up edge (the Design Review,
 section 7), the event slots of mr_rx and mr_tx, the advertisement of receive
 credits one cycle after link-up (the Verification document, section 2.9),
-and the split of the tile switch and of the request window into modules,
+the split of the tile switch and of the request window into modules,
 proved equivalent to the RTL before the split (the Implementation document,
-sections 2.5 and 2.8). The full-size figures were not measured again on
-them.
+sections 2.5 and 2.8), the signed headroom compare of the column allocator,
+which changes grants only after GNT_CAP is lowered below the granted and
+unsent flits (the Interface Specification, section 7.2), and the metric
+buses of mr_cong, one per tile row and fanned out to the inputs in mr_top
+with the same register stages. The full-size figures were not measured
+again on them.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
