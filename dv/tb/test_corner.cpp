@@ -363,18 +363,14 @@ void test_bank_swap(Harness& h) {
   h.link[down].hold_down = true;
   h.run_until([&] { return !h.link[down].core_up; }, 100, "port down");
 
-  TrafficOpts o;
-  o.packets_per_port = 1000000;
-  o.queue_depth = 4;
+  TrafficOpts o = endless_traffic(4);
   for (int p = 0; p < P; ++p)
     if (p != down && p != idle) o.inputs.push_back(p);
   for (int p = 0; p < P; ++p)
     if (p != down && (p + 1) % P != down) o.outputs.push_back(p);
   TrafficGen gen(h, o);
   bool running = true;
-  h.hooks.push_back([&] {
-    if (running) gen.tick();
-  });
+  tick_while(h, gen, running);
   h.run(300);
 
   for (int round = 0; round < 4; ++round) {

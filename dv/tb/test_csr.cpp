@@ -2220,9 +2220,7 @@ void test_reset_axi(Harness& h) {
   h.cfg.bank[1].ep[endpoint].port = uint8_t(held_out);
   h.start();
 
-  TrafficOpts o;
-  o.packets_per_port = 1000000;
-  o.queue_depth = 4;
+  TrafficOpts o = endless_traffic(4);
   for (int p = 0; p < P; ++p)
     if (p != held_out) o.outputs.push_back(p);
   TrafficGen gen(h, o);
@@ -2362,9 +2360,7 @@ void test_reset_axi(Harness& h) {
   h.run(500);
   running = false;
   h.drain();
-  std::vector<int> outs;
-  for (int p = 0; p < P; ++p) outs.push_back(p);
-  probe_outputs(h, outs);
+  probe_all_outputs(h);
   h.finish();
 }
 
@@ -2440,9 +2436,7 @@ void test_reset_pulse(Harness& h) {
   set_neighbor_delays(h);
   h.start();
 
-  TrafficOpts o;
-  o.packets_per_port = 1000000;
-  o.queue_depth = 4;
+  TrafficOpts o = endless_traffic(4);
   TrafficGen gen(h, o);
   bool running = false;
   bool watch = false;
@@ -2686,9 +2680,7 @@ void test_reset_pulse(Harness& h) {
     }
 
     // tables are undefined after a reset
-    h.program_switch();
-    h.program_bank(1);
-    h.swap_bank(1);
+    reload_tables(h);
     for (int p = 0; p < P; ++p) h.tx[p].stop = false;
     running = true;
     h.run(1500);
@@ -2697,9 +2689,7 @@ void test_reset_pulse(Harness& h) {
     h.read_log();
   }
 
-  std::vector<int> outs;
-  for (int p = 0; p < P; ++p) outs.push_back(p);
-  probe_outputs(h, outs);
+  probe_all_outputs(h);
   h.finish();
 }
 

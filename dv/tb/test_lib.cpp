@@ -75,6 +75,20 @@ void set_neighbor_delays(Harness& h) {
   }
 }
 
+void reload_tables(Harness& h) {
+  h.program_switch();
+  h.program_bank(1);
+  h.swap_bank(1);
+}
+
+void wait_links_low(Harness& h, uint64_t limit) {
+  h.run_until([&] {
+    for (int p = 0; p < h.P; ++p)
+      if (h.link[p].up) return false;
+    return true;
+  }, limit, "link_up low");
+}
+
 // ----------------------------------------------------------------------------
 // Headers
 // ----------------------------------------------------------------------------
@@ -366,6 +380,19 @@ void TrafficGen::tick() {
   }
 }
 
+TrafficOpts endless_traffic(int queue_depth) {
+  TrafficOpts o;
+  o.packets_per_port = 1000000;
+  o.queue_depth = queue_depth;
+  return o;
+}
+
+void tick_while(Harness& h, TrafficGen& gen, const bool& running) {
+  h.hooks.push_back([&gen, &running] {
+    if (running) gen.tick();
+  });
+}
+
 void random_traffic(Harness& h, const TrafficOpts& o) {
   TrafficGen gen(h, o);
   uint64_t next_log = h.cycle + 200;
@@ -403,6 +430,23 @@ void probe_outputs(Harness& h, const std::vector<int>& outs) {
     }
     if (ins.empty()) continue;
     h.probe_output(o, out_vc, hd, 0, ins);
+  }
+}
+
+void probe_all_outputs(Harness& h) {
+  std::vector<int> outs;
+  for (int p = 0; p < h.P; ++p) outs.push_back(p);
+  probe_outputs(h, outs);
+}
+
+// ----------------------------------------------------------------------------
+// Cycles with the event log read
+// ----------------------------------------------------------------------------
+void run_reading(Harness& h, uint64_t n) {
+  uint64_t end = h.cycle + n;
+  while (h.cycle < end) {
+    h.run(20);
+    h.read_log();
   }
 }
 

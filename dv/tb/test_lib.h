@@ -99,6 +99,8 @@ class AdvertWatch {
 
 void config_switch(Harness& h, const std::vector<int>& roles);
 void set_neighbor_delays(Harness& h);
+void reload_tables(Harness& h);
+void wait_links_low(Harness& h, uint64_t limit);
 Header fill_source(Harness& h, Header b, int in_port);
 bool head_for(Harness& h, int out_port, Phase phase, bool nonmin, bool revised, Header& hd);
 Header random_head(Harness& h, int in_port);
@@ -108,8 +110,12 @@ RouteResult predict(Harness& h, int in_port, const TxPacket& p);
 bool may_drop(Harness& h, int in_port, const TxPacket& p);
 void send_batched(Harness& h, std::vector<Planned>& list, int max_drops);
 void send_paced(Harness& h, std::vector<Planned>& list);
+TrafficOpts endless_traffic(int queue_depth);
+void tick_while(Harness& h, TrafficGen& gen, const bool& running);
 void random_traffic(Harness& h, const TrafficOpts& o);
 void probe_outputs(Harness& h, const std::vector<int>& outs);
+void probe_all_outputs(Harness& h);
+void run_reading(Harness& h, uint64_t n);
 TxPacket eject_packet(Harness& h, int in_port, int out_port, int cls, int length);
 void config_flat(Harness& h);
 TxPacket flat_packet(Harness& h, int in_port, int out_port, int cls, int length);

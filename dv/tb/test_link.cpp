@@ -48,29 +48,18 @@ void test_out_down(Harness& h) {
   int d = 2 % P;
 
   for (int p = 0; p < P; ++p) h.tx[p].gap = 0.6;
-  TrafficOpts o;
-  o.packets_per_port = 1000000;
-  o.queue_depth = 3;
+  TrafficOpts o = endless_traffic(3);
   TrafficGen gen(h, o);
   bool running = true;
-  h.hooks.push_back([&] {
-    if (running) gen.tick();
-  });
-  auto run_reading = [&](uint64_t n) {
-    uint64_t end = h.cycle + n;
-    while (h.cycle < end) {
-      h.run(20);
-      h.read_log();
-    }
-  };
-  run_reading(600);
+  tick_while(h, gen, running);
+  run_reading(h, 600);
   for (int rep = 0; rep < 3; ++rep) {
     info("output %d down", d);
     h.link[d].down_until = h.cycle + uint64_t(rep == 1 ? 3 : 40);
-    run_reading(60);
-    while (!h.link[d].core_up) run_reading(20);
+    run_reading(h, 60);
+    while (!h.link[d].core_up) run_reading(h, 20);
     info("output %d up", d);
-    run_reading(rep == 0 ? 30 : 400);
+    run_reading(h, rep == 0 ? 30 : 400);
   }
   running = false;
   h.drain();
@@ -126,14 +115,10 @@ void test_core_reset(Harness& h) {
   set_neighbor_delays(h);
   h.start();
   int P = h.P;
-  TrafficOpts o;
-  o.packets_per_port = 1000000;
-  o.queue_depth = 4;
+  TrafficOpts o = endless_traffic(4);
   TrafficGen gen(h, o);
   bool running = true;
-  h.hooks.push_back([&] {
-    if (running) gen.tick();
-  });
+  tick_while(h, gen, running);
   h.run(1000);
   running = false;
 
@@ -177,18 +162,12 @@ void test_core_reset(Harness& h) {
     uint32_t st = h.read_ok(reg::port_reg(p, reg::kPortStatus));
     if ((st & 3) != 2) error("port %d: PORT_STATUS 0x%x while link_up is held high", p, st);
   }
-  h.run_until([&] {
-    for (int p = 0; p < P; ++p)
-      if (h.link[p].up) return false;
-    return true;
-  }, 2 * hold, "link_up low");
+  wait_links_low(h, 2 * hold);
   for (int p = 0; p < P; ++p) h.link[p].react = 2;
 
   // tables are undefined after reset
   config_switch(h, roles);
-  h.program_switch();
-  h.program_bank(1);
-  h.swap_bank(1);
+  reload_tables(h);
   h.wait_links_up();
   for (int p = 0; p < P; ++p)
     if (h.read_ok(reg::port_reg(p, reg::kCntFlitsIn)) != 0)
@@ -196,9 +175,7 @@ void test_core_reset(Harness& h) {
 
   // A shared credit counted in the first cycle would let more than R + S
   // flits through the probe of its output.
-  std::vector<int> outs;
-  for (int p = 0; p < P; ++p) outs.push_back(p);
-  probe_outputs(h, outs);
+  probe_all_outputs(h);
 
   TrafficOpts o2;
   o2.packets_per_port = P <= 4 ? 200 : 60;

@@ -17,14 +17,6 @@ static std::vector<int> endpoint_ports(Harness& h) {
   return outs;
 }
 
-static void run_reading(Harness& h, uint64_t n) {
-  uint64_t end = h.cycle + n;
-  while (h.cycle < end) {
-    h.run(20);
-    h.read_log();
-  }
-}
-
 static int credits_at_sender(Harness& h, int port) {
   int n = h.tx[port].credit_shared();
   for (int v = 0; v < kNumVcs; ++v) n += h.tx[port].credit(v);
@@ -231,14 +223,10 @@ void test_out_down_count(Harness& h) {
   // lost entries are taken from the drop and error counters at the end.
   h.allow_log_loss = true;
   for (int p = 0; p < P; ++p) h.tx[p].gap = 0.6;
-  TrafficOpts o;
-  o.packets_per_port = 1000000;
-  o.queue_depth = 3;
+  TrafficOpts o = endless_traffic(3);
   TrafficGen gen(h, o);
   bool running = true;
-  h.hooks.push_back([&] {
-    if (running) gen.tick();
-  });
+  tick_while(h, gen, running);
   run_reading(h, 600);
 
   uint64_t taken_down = 0;
@@ -288,14 +276,10 @@ void test_reset_refill(Harness& h) {
   const int o = endpoint_ports(h).front();
 
   // traffic, then every output stalled so the input buffers fill
-  TrafficOpts opts;
-  opts.packets_per_port = 1000000;
-  opts.queue_depth = 6;
+  TrafficOpts opts = endless_traffic(6);
   TrafficGen gen(h, opts);
   bool running = true;
-  h.hooks.push_back([&] {
-    if (running) gen.tick();
-  });
+  tick_while(h, gen, running);
   h.run(800);
   for (int p = 0; p < P; ++p) h.rx[p].ready_fn = [](uint64_t) { return false; };
   h.run(600);
@@ -324,9 +308,7 @@ void test_reset_refill(Harness& h) {
   c.bank[1] = Bank();
   for (int e = 0; e < P; ++e) c.bank[1].ep[e] = {uint8_t(e), true, true};
   h.axi.delay = 0.0;
-  h.program_switch();
-  h.program_bank(1);
-  h.swap_bank(1);
+  reload_tables(h);
   uint64_t tables = h.cycle - t0;
   h.axi.delay = 0.25;
   h.run_until([&] { return h.link[a].core_up && h.tx[a].credits_home(); }, 400,
@@ -363,14 +345,10 @@ void test_gnt_cap_range(Harness& h) {
   config_switch(h, {kEndpoint, kLocal, kGlobal, kLocal});
   set_neighbor_delays(h);
   h.start();
-  TrafficOpts o;
-  o.packets_per_port = 1000000;
-  o.queue_depth = 6;
+  TrafficOpts o = endless_traffic(6);
   TrafficGen gen(h, o);
   bool running = true;
-  h.hooks.push_back([&] {
-    if (running) gen.tick();
-  });
+  tick_while(h, gen, running);
   const uint32_t caps[] = {18, 54, 128, 54, 255, 18, 400, 512, 1023, 255, 10, 54};
   for (uint32_t cap : caps) {
     auto op = h.axi.write(reg::kGntCap, cap);
@@ -441,14 +419,10 @@ void test_probe_vcs(Harness& h) {
   set_neighbor_delays(h);
   h.start();
   int P = h.P;
-  TrafficOpts o;
-  o.packets_per_port = 1000000;
-  o.queue_depth = 4;
+  TrafficOpts o = endless_traffic(4);
   TrafficGen gen(h, o);
   bool running = true;
-  h.hooks.push_back([&] {
-    if (running) gen.tick();
-  });
+  tick_while(h, gen, running);
 
   // Output links dropped one at a time under traffic. A drop discards a
   // burst of packets beyond the room of the log, so the lost entries are
@@ -472,16 +446,10 @@ void test_probe_vcs(Harness& h) {
   running = false;
   for (int p = 0; p < P; ++p) h.link[p].react = 200;
   h.reset(6);
-  h.run_until([&] {
-    for (int p = 0; p < P; ++p)
-      if (h.link[p].up) return false;
-    return true;
-  }, 600, "link_up low");
+  wait_links_low(h, 600);
   for (int p = 0; p < P; ++p) h.link[p].react = 2;
   config_switch(h, roles);
-  h.program_switch();
-  h.program_bank(1);
-  h.swap_bank(1);
+  reload_tables(h);
   h.wait_links_up();
   probe_vcs(h, "after a core reset");
   h.finish();

@@ -86,14 +86,10 @@ void test_reset_busy(Harness& h) {
   h.run(4);
   if (!h.irq()) error("irq low before the reset with both status bits set and enabled");
 
-  TrafficOpts o;
-  o.packets_per_port = 1000000;
-  o.queue_depth = 4;
+  TrafficOpts o = endless_traffic(4);
   TrafficGen gen(h, o);
   bool running = true;
-  h.hooks.push_back([&] {
-    if (running) gen.tick();
-  });
+  tick_while(h, gen, running);
   h.run(1000);
   running = false;
 
@@ -197,13 +193,9 @@ void test_reset_busy(Harness& h) {
     h.link[p].hold_down = false;
   }
   h.cfg.adapt = AdaptCfg();
-  h.program_switch();
-  h.program_bank(1);
-  h.swap_bank(1);
+  reload_tables(h);
   h.wait_links_up();
-  std::vector<int> outs;
-  for (int p = 0; p < P; ++p) outs.push_back(p);
-  probe_outputs(h, outs);
+  probe_all_outputs(h);
 
   TrafficOpts o2;
   o2.packets_per_port = P <= 4 ? 200 : 60;
@@ -228,9 +220,7 @@ static void link_edge(Harness& h, bool edge_flits) {
   int P = h.P;
   for (int p = 0; p < P; ++p) h.tx[p].gap = 0.6;
 
-  TrafficOpts o;
-  o.packets_per_port = 1000000;
-  o.queue_depth = 3;
+  TrafficOpts o = endless_traffic(3);
   TrafficGen gen(h, o);
   bool running = true;
   int noisy = -1;
@@ -243,20 +233,13 @@ static void link_edge(Harness& h, bool edge_flits) {
     if (h.rng.chance(0.5)) h.tx[noisy].raw = noise_flit(h, noisy);
     if (h.rng.chance(0.4)) h.rx[noisy].schedule(noise_credit(h, next));
   });
-  auto run_reading = [&](uint64_t n) {
-    uint64_t end = h.cycle + n;
-    while (h.cycle < end) {
-      h.run(20);
-      h.read_log();
-    }
-  };
 
   for (int round = 0; round < 2 * P; ++round) {
     int p = round % P;
     int first_pool = round / P;
     Receiver& r = h.rx[p];
     running = true;
-    run_reading(300);
+    run_reading(h, 300);
 
     // down now, up at up_at
     uint64_t t0 = h.cycle;
@@ -310,7 +293,7 @@ static void link_edge(Harness& h, bool edge_flits) {
       h.tx[p].queue[0].push_front(std::move(f));
     }
 
-    run_reading(up_at + 400 - h.cycle);
+    run_reading(h, up_at + 400 - h.cycle);
     noisy = -1;
     h.tx[p].on_head = nullptr;
     h.tx[p].gap = 0.6;
@@ -488,9 +471,7 @@ void test_link_advert(Harness& h) {
   int P = h.P;
   h.allow_log_loss = true;
 
-  TrafficOpts o;
-  o.packets_per_port = 1000000;
-  o.queue_depth = 3;
+  TrafficOpts o = endless_traffic(3);
   TrafficGen gen(h, o);
   bool running = false;
   std::unique_ptr<AdvertWatch> adv;
@@ -498,13 +479,6 @@ void test_link_advert(Harness& h) {
     if (running) gen.tick();
     if (adv) adv->tick();
   });
-  auto run_reading = [&](uint64_t n) {
-    uint64_t end = h.cycle + n;
-    while (h.cycle < end) {
-      h.run(20);
-      h.read_log();
-    }
-  };
 
   for (int round = 0; round < 2 * P; ++round) {
     int p = round % P;
@@ -514,7 +488,7 @@ void test_link_advert(Harness& h) {
     std::set<uint32_t> directed;
     s.hold = [&directed](const TxPacket& pk) { return !directed.count(pk.id); };
     running = !held;
-    run_reading(200);
+    run_reading(h, 200);
     h.run_until([&] { return s.open_count() == 0 && s.credits_home(); }, 4000,
                 "the input empty");
 
@@ -535,7 +509,7 @@ void test_link_advert(Harness& h) {
                   "the held packets sent");
       int last = -1;
       for (int i = 0; i < 40; ++i) {
-        run_reading(20);
+        run_reading(h, 20);
         int now = s.credit_shared();
         for (int v = 0; v < kNumVcs; ++v) now += s.credit(v);
         if (now == last) break;
@@ -564,9 +538,7 @@ void test_link_advert(Harness& h) {
     h.drain();
     h.read_log();
   }
-  std::vector<int> outs;
-  for (int p = 0; p < P; ++p) outs.push_back(p);
-  probe_outputs(h, outs);
+  probe_all_outputs(h);
   h.finish();
 }
 
