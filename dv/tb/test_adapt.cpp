@@ -802,9 +802,7 @@ void test_regs_adapt(Harness& h) {
   // the values stay through link-up, and a reset restores them
   for (const Reg& r : regs) h.write_ok(r.addr, 0x12345 & r.mask);
   config_adaptive(h, 8, 0);
-  h.program_switch();
-  h.program_bank(1);
-  h.swap_bank(1);
+  reload_tables(h);
   h.links_hold(false);
   h.wait_links_up();
   for (const Reg& r : regs) expect_reg(h, r.addr, 0x12345 & r.mask, r.name);
@@ -1277,6 +1275,20 @@ void test_adapt_once(Harness& h) {
 }
 
 // ----------------------------------------------------------------------------
+// One-hop group tables
+// ----------------------------------------------------------------------------
+static void one_hop_groups(Bank& bank, const std::function<int(uint32_t)>& port_of) {
+  for (uint32_t g = 0; g < 512; ++g) {
+    GroupEntry& e = bank.group[g];
+    e = GroupEntry();
+    e.known = true;
+    e.hops = 1;
+    e.valid0 = true;
+    e.port0 = uint8_t(port_of(g));
+  }
+}
+
+// ----------------------------------------------------------------------------
 // Masked ports in the candidate sets
 // ----------------------------------------------------------------------------
 // Group kChoiceDst leaves on the first global port at field 15. Groups 3 and
@@ -1288,23 +1300,15 @@ static void mask_tables(Harness& h, const Topo& t) {
   int second = t.globals[1];
   int local = t.locals[0];
   for (int b = 0; b < 2; ++b) {
-    for (uint32_t g = 0; g < 512; ++g) {
+    one_hop_groups(h.cfg.bank[b], [&](uint32_t g) {
+      if (g == kChoiceDst) return first;
+      if (g == 3 || g == 4 || g >= 8) return second;
+      return local;
+    });
+    for (uint32_t g : {3u, 4u}) {
       GroupEntry& e = h.cfg.bank[b].group[g];
-      e = GroupEntry();
-      e.known = true;
-      e.hops = 1;
-      e.valid0 = true;
-      if (g == kChoiceDst) {
-        e.port0 = uint8_t(first);
-      } else if (g == 3 || g == 4) {
-        e.port0 = uint8_t(second);
-        e.port1 = uint8_t(local);
-        e.valid1 = true;
-      } else if (g < 8) {
-        e.port0 = uint8_t(local);
-      } else {
-        e.port0 = uint8_t(second);
-      }
+      e.port1 = uint8_t(local);
+      e.valid1 = true;
     }
   }
 }
@@ -1679,19 +1683,11 @@ constexpr uint32_t kBitSecond = 3;
 
 static void bit_tables(Harness& h, const Topo& t) {
   for (int b = 0; b < 2; ++b) {
-    for (uint32_t g = 0; g < 512; ++g) {
-      GroupEntry& e = h.cfg.bank[b].group[g];
-      e = GroupEntry();
-      e.known = true;
-      e.hops = 1;
-      e.valid0 = true;
-      if (g == kBitFirst)
-        e.port0 = uint8_t(t.globals[0]);
-      else if (g == kBitSecond)
-        e.port0 = uint8_t(t.globals[1]);
-      else
-        e.port0 = uint8_t(t.locals[0]);
-    }
+    one_hop_groups(h.cfg.bank[b], [&](uint32_t g) {
+      if (g == kBitFirst) return t.globals[0];
+      if (g == kBitSecond) return t.globals[1];
+      return t.locals[0];
+    });
   }
 }
 
@@ -1790,14 +1786,7 @@ void test_adapt_valiant_pick(Harness& h) {
   int second = t.globals[1];
   int local = t.locals[0];
   for (int b = 0; b < 2; ++b) {
-    for (uint32_t g = 0; g < 512; ++g) {
-      GroupEntry& e = h.cfg.bank[b].group[g];
-      e = GroupEntry();
-      e.known = true;
-      e.hops = 1;
-      e.valid0 = true;
-      e.port0 = uint8_t(g <= 1 ? first : local);
-    }
+    one_hop_groups(h.cfg.bank[b], [&](uint32_t g) { return g <= 1 ? first : local; });
     // bank 1 sends group 2 through the second global port, bank 0 group 3
     h.cfg.bank[b].group[b == 1 ? 2 : 3].port0 = uint8_t(second);
   }
@@ -1889,14 +1878,8 @@ static void stale_layout(Harness& h, int minimal_port, int valiant_port, int end
   c.role[local] = kLocal;
   h.program_switch();
   int nb = 1 - c.selected;
-  for (uint32_t g = 0; g < 512; ++g) {
-    GroupEntry& e = c.bank[nb].group[g];
-    e = GroupEntry();
-    e.known = true;
-    e.hops = 1;
-    e.valid0 = true;
-    e.port0 = uint8_t(g == kChoiceDst ? minimal_port : valiant_port);
-  }
+  one_hop_groups(c.bank[nb],
+                 [&](uint32_t g) { return g == kChoiceDst ? minimal_port : valiant_port; });
   h.program_bank(nb);
   h.swap_bank(nb);
 }
