@@ -17,6 +17,12 @@ netlist=build/pnr/results/asap7/mr_top/td$dim/1_2_yosys.v
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 steps=("$@")
 ((${#steps[@]} > 0)) || steps=(synth gate smoke)
+for step in "${steps[@]}"; do
+  [[ $step == @(synth|gate|smoke) ]] || {
+    echo "FAIL  top  unknown step $step"
+    exit 1
+  }
+done
 mkdir -p "$out"
 
 # ----------------------------------------------------------------------------
@@ -26,7 +32,11 @@ mkdir -p "$out"
   echo "FAIL  top  FLOW_HOME does not hold the OpenROAD flow"
   exit 1
 }
-for tool in yosys iverilog vvp verilator; do
+[[ -x /usr/bin/time ]] || {
+  echo "FAIL  top  /usr/bin/time is missing"
+  exit 1
+}
+for tool in yosys iverilog vvp verilator perl prlimit timeout; do
   command -v "$tool" >/dev/null || {
     echo "FAIL  top  $tool is not on PATH"
     exit 1
@@ -44,6 +54,7 @@ peak() {
 synth() {
   local start=$SECONDS
   "${flow[@]}" clean_synth >/dev/null 2>&1
+  rm -f "$netlist"
   if ! /usr/bin/time -v -o "$out/synth.time" "${flow[@]}" synth >"$out/synth.log" 2>&1 ||
     [[ ! -f $netlist ]]; then
     echo "FAIL  top  synthesis stopped after $(((SECONDS - start) / 60)) min ($out/synth.log)"
@@ -52,7 +63,11 @@ synth() {
   fi
   local stat=build/pnr/reports/asap7/mr_top/td$dim/synth_stat.txt cells_count
   cells_count=$(awk '$NF == "cells" && NF == 3 { print $1 }' "$stat" 2>/dev/null | tail -n 1)
-  echo "ok    top  synthesis, ${cells_count:-?} cells, $(((SECONDS - start) / 60)) min, peak $(peak "$out/synth.time") GB"
+  [[ -n $cells_count ]] || {
+    echo "FAIL  top  synthesis gave no cell count ($stat)"
+    return 1
+  }
+  echo "ok    top  synthesis, $cells_count cells, $(((SECONDS - start) / 60)) min, peak $(peak "$out/synth.time") GB"
 }
 
 # ----------------------------------------------------------------------------
@@ -67,7 +82,12 @@ gate() {
     echo "FAIL  top  gate  $netlist is missing"
     return 1
   }
-  iverilog -g2012 -o "$out/gate" -s tb_pnr_top syn/tb_pnr_top.sv "$netlist" \
+  compgen -G "$cells/*RVT*.v" >/dev/null || {
+    echo "FAIL  top  gate  no cell models in $cells"
+    return 1
+  }
+  rm -f "$out/gate"
+  /usr/bin/time -v -o "$out/gate.build.time" iverilog -g2012 -o "$out/gate" -s tb_pnr_top syn/tb_pnr_top.sv "$netlist" \
     "$cells"/*RVT*.v "$cells/empty.v" syn/models/*.sv 2>&1 |
     grep -v 'ifnone with an edge-sensitive path' >"$out/gate.build.log"
   if [[ ${PIPESTATUS[0]} -ne 0 || ! -f $out/gate ]]; then
@@ -84,6 +104,7 @@ gate() {
   rc=$?
   if ((rc == 0)) && grep -q '^PASS' "$out/gate.log" && ! grep -q '^ERROR' "$out/gate.log"; then
     echo "ok    top  $(grep '^PASS' "$out/gate.log" | sed 's/^PASS  //')  [$((SECONDS - start)) s]"
+    echo "      compile peak $(peak "$out/gate.build.time") GB, simulation peak $(peak "$out/gate.time") GB"
   else
     echo "FAIL  top  gate exit $rc ($out/gate.log)"
     grep -m 10 -E '^(ERROR|FAIL)' "$out/gate.log" | sed 's/^/      /'
@@ -102,17 +123,22 @@ smoke() {
   }
   # Every process of the build is capped, so that a build that outgrows the
   # machine fails instead of starving the jobs beside it.
-  prlimit --as=12000000000 env NETLIST=$netlist BUILD_JOBS=3 bash dv/tb/build.sh "$dim" \
+  /usr/bin/time -v -o "$out/smoke.build.time" prlimit --as=12000000000 env NETLIST=$netlist BUILD_JOBS=3 bash dv/tb/build.sh "$dim" \
     >"$out/smoke.build.log" 2>&1 || {
     echo "FAIL  top  netlist testbench build ($out/smoke.build.log)"
     tail -n 5 "$out/smoke.build.log" | sed 's/^/      /'
     return 1
   }
-  timeout 3600 "$model" +test=smoke +seed=1 +verilator+rand+reset+2 +verilator+seed+1 >"$out/smoke.log" 2>&1
+  [[ -x $model ]] || {
+    echo "FAIL  top  netlist testbench build left no $model"
+    return 1
+  }
+  /usr/bin/time -v -o "$out/smoke.time" timeout 3600 "$model" +test=smoke +seed=1 +verilator+rand+reset+2 +verilator+seed+1 >"$out/smoke.log" 2>&1
   rc=$?
   if ((rc == 0)) && grep -q '^PASS' "$out/smoke.log"; then
     echo "ok    top  $(grep -m 1 '^PASS' "$out/smoke.log") on the netlist  [$((SECONDS - start)) s]"
     grep '^built' "$out/smoke.build.log" | sed 's/^/      /'
+    echo "      build $(peak "$out/smoke.build.time") GB in its largest process, run peak $(peak "$out/smoke.time") GB"
   else
     echo "FAIL  top  smoke on the netlist exit $rc ($out/smoke.log)"
     grep -m 10 -iE 'error|fail' "$out/smoke.log" | sed 's/^/      /'
@@ -120,14 +146,7 @@ smoke() {
   fi
 }
 
-status=0
+# Each step needs the result of the one before, so the first failure ends the run.
 for step in "${steps[@]}"; do
-  case $step in
-    synth | gate | smoke) "$step" || status=1 ;;
-    *)
-      echo "FAIL  top  unknown step $step"
-      status=1
-      ;;
-  esac
+  "$step" || exit 1
 done
-exit $status
