@@ -1020,37 +1020,51 @@ largest blocks are the four mr_ibuf (about 107,000 cells with their request
 window), the four tile slot blocks (about 46,000) and the 16 row buffers
 (about 21,200).
 
-The three steps of ``scripts/pnr_top.sh`` were run one at a time on
-revision 3098c57 and passed, beside two to four layouts at a load average of
-15 to 45. The RTL of this release differs from it in the event slots of
-mr_rx and mr_tx, the advertisement cycle of mr_rx_credit and the split of
-the tile switch and the request window into modules, and the steps were not
-run again on it. The smoke build was run with ``BUILD_JOBS=1``, so that it stayed
-below 4 GB beside the layouts. Its memory sampler also counted the gate test,
-which ran in the same process group, so the memory of the build is given by
-its largest process. The results are listed in the following table.
+``make pnr-top`` was run as one command on revision b38c045, beside three
+to four layouts at a load average of 10 to 14. Synthesis passed, and the
+Icarus compile of the gate test was then stopped by the out-of-memory
+killer of the kernel after 47 s at 10.1 GB, so the command failed at its
+second step. Scaled from the 835 MB of the mr_tile_switch netlist (section
+2.3), the compile needs about 15 GB, which was not free beside the layouts.
+top2-smoke was then run alone on the same netlist with
+``scripts/pnr_top.sh smoke`` and passed. The gate test has not been run on
+this RTL. The results are listed in the following table.
 
 =======================================  =========================================
 Step                                     Result
 =======================================  =========================================
-Synthesis                                1,467,019 cells, 46 min, 4.2 GB
-Gate test in Icarus, compile and run     Passed, 334 s
-Gate test, simulation                    202 cycles, 2 min 34 s, 5.3 GB
-Netlist split and 53 blocks              52 min, largest process 2.1 GB (Yosys
+Synthesis                                1,497,025 cells, 183,406 flops, 39 min,
+                                         4.3 GB
+Gate test, Icarus compile                Stopped by the out-of-memory killer at
+                                         10.1 GB after 47 s
+Gate test, simulation                    Not run
+Netlist split and 53 blocks              31 min, largest process 2.6 GB (Yosys
                                          on an mr_ibuf block)
-Verilation of the top                    55 s, 1.0 GB
-Compile and link of the top              71 s, 1.0 GB
-Whole build                              54 min, 53 min of CPU time
-top2-smoke, seed 1                       Passed, 16 packets delivered, 1,538
-                                         cycles in 5.8 s
+Verilation of the top                    54 s, 1.0 GB
+Compile and link of the top              62 s, 0.5 GB
+Whole build                              33 min, 63 min of CPU time, 6.8 GB
+top2-smoke, seed 1                       Passed, 16 packets delivered, 1,526
+                                         cycles in 6.8 s
 =======================================  =========================================
 
-``make pnr-top`` caps every process of the smoke build at 12 GB of address
-space and builds three blocks at a time. The build then passes 4 GB when two
-mr_ibuf blocks meet in Yosys, so it should not run beside other large jobs.
-The build with three jobs has not been measured. The precompiled headers
-and objects of each block are deleted once its library is made, because
-they took 8 GB on disk.
+The three steps last passed, one at a time, on revision 3098c57. Its RTL
+differs from this release in the event slots of mr_rx and mr_tx, the
+advertisement cycle of mr_rx_credit and the split of the tile switch and
+the request window into modules. Synthesis gave 1,467,019 cells in 46
+minutes and 4.2 GB. The gate test passed in 334 s, and its simulation of
+202 cycles took 2 min 34 s and 5.3 GB. The smoke build with
+``BUILD_JOBS=1`` took 54 minutes with a largest process of 2.1 GB, and
+top2-smoke passed in 1,538 cycles.
+
+``scripts/pnr_top.sh`` runs its steps in order and stops at the first one
+that fails. A step also fails when a tool, the netlist, the cell models or
+the cell count of the synthesis report is missing. Every step is measured
+with ``/usr/bin/time -v`` into ``build/pnr/top_td2``. The smoke build caps
+every process at 12 GB of address space and builds three blocks at a time,
+which reaches 6.8 GB in all when the mr_ibuf blocks meet in Yosys. The
+precompiled headers and objects of each block are deleted once its library
+is made, because they took 8 GB on disk. ``make pnr-top`` therefore needs
+about 15 GB free for the gate test and should not run beside layouts.
 
 Before the window was rebuilt, both tests were tried on stand-ins for the
 netlist. ``syn/tb_pnr_top.sv``, built by Verilator on the RTL at TILE_DIM 2
