@@ -1024,11 +1024,13 @@ window), the four tile slot blocks (about 46,000) and the 16 row buffers
 to four layouts at a load average of 10 to 14. Synthesis passed, and the
 Icarus compile of the gate test was then stopped by the out-of-memory
 killer of the kernel after 47 s at 10.1 GB, so the command failed at its
-second step. Scaled from the 835 MB of the mr_tile_switch netlist (section
-2.3), the compile needs about 15 GB, which was not free beside the layouts.
-top2-smoke was then run alone on the same netlist with
-``scripts/pnr_top.sh smoke`` and passed. The gate test has not been run on
-this RTL. The results are listed in the following table.
+second step. top2-smoke was then run alone on the same netlist with
+``scripts/pnr_top.sh smoke`` and passed. ``scripts/pnr_top.sh gate`` was
+started once more when 15 GB were free, and its compile was stopped by the
+same killer after 2 min 28 s at 15.5 GB. The compile of the cell models
+therefore needs more than 15.5 GB for this netlist, which is not free beside
+layouts, and the gate test has not been run on this RTL. The results are
+listed in the following table.
 
 =======================================  =========================================
 Step                                     Result
@@ -1036,7 +1038,8 @@ Step                                     Result
 Synthesis                                1,497,025 cells, 183,406 flops, 39 min,
                                          4.3 GB
 Gate test, Icarus compile                Stopped by the out-of-memory killer at
-                                         10.1 GB after 47 s
+                                         10.1 GB after 47 s, and alone at 15.5 GB
+                                         after 2 min 28 s
 Gate test, simulation                    Not run
 Netlist split and 53 blocks              31 min, largest process 2.6 GB (Yosys
                                          on an mr_ibuf block)
@@ -1063,8 +1066,8 @@ with ``/usr/bin/time -v`` into ``build/pnr/top_td2``. The smoke build caps
 every process at 12 GB of address space and builds three blocks at a time,
 which reaches 6.8 GB in all when the mr_ibuf blocks meet in Yosys. The
 precompiled headers and objects of each block are deleted once its library
-is made, because they took 8 GB on disk. ``make pnr-top`` therefore needs
-about 15 GB free for the gate test and should not run beside layouts.
+is made, because they took 8 GB on disk. ``make pnr-top`` needs more than
+15.5 GB free for the gate test, so it must not run beside layouts.
 
 Before the window was rebuilt, both tests were tried on stand-ins for the
 netlist. ``syn/tb_pnr_top.sv``, built by Verilator on the RTL at TILE_DIM 2

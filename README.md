@@ -124,7 +124,7 @@ Every item below is open.
 | Hierarchical block ports | Verilator 5.052 copies some unpacked array ports of a hierarchical block at the wrong word offset without a warning, so mr_col_load stays flat and build.sh stops on the fault (the Implementation document, section 3.2). |
 | Directed tests outside CI | top4-directed and top8-directed run with make test-full, outside CI, as both exceed their time targets because the error log sets their pace (the Verification document, section 2.3). |
 | Layout incomplete | make pnr takes 26 units and parts, and 15 of them are routed clean at WC and BC on the RTL of this release (mr_vcsel, mr_adapt, mr_tx, mr_rx, mr_route, mr_csr, mr_tile_xbar, mr_col_load and seven parts of mr_ibuf). mr_ibuf_window_pick and mr_ibuf_window_send fail setup at WC by 66.9 and 70.0 ps on paths through the part with no flop, which need boundaries of their own like those of the mr_col parts. mr_cong meets timing after global routing with its flops held together on a 280 um die, but its detailed router grows past the memory of the machine. mr_tile_rowbuf was stopped by the out-of-memory killer beside a CI run, mr_col_out was stopped by hand in detailed routing at 11.4 GB, and mr_ibuf_store, mr_ibuf_window_entry, mr_ibuf_window_count, mr_tile_slots, mr_col_alloc and mr_col_buf have no result on this RTL. make pnr does not pass (the Implementation document, sections 2.5 and 2.7 to 2.9). |
-| Gate-level test of mr_top not run on this RTL | make pnr-top was run as one command on this RTL and stopped at its second step. Synthesis of mr_top at TILE_DIM 2 passed (1,497,025 cells, 39 minutes, 4.3 GB). The Icarus compile of the gate-level test from X was stopped by the out-of-memory killer at 10.1 GB beside three layouts, because it needs about 15 GB. top2-smoke then passed on the same netlist (`scripts/pnr_top.sh smoke`). The gate-level test, with every control output known from reset, last passed on an earlier revision (the Implementation document, section 2.6). |
+| Gate-level test of mr_top not run on this RTL | make pnr-top was run as one command on this RTL and stopped at its second step. Synthesis of mr_top at TILE_DIM 2 passed (1,497,025 cells, 39 minutes, 4.3 GB). The Icarus compile of the gate-level test from X was stopped by the out-of-memory killer at 10.1 GB beside three layouts, and again at 15.5 GB when run alone (`scripts/pnr_top.sh gate`), so it needs more memory than is free beside layouts. top2-smoke passed on the same netlist (`scripts/pnr_top.sh smoke`). The gate-level test, with every control output known from reset, last passed on an earlier revision (the Implementation document, section 2.6). |
 
 ## Build and test
 
