@@ -605,3 +605,169 @@ entered in the following table in the form of the reviews above.
      - top2-link-edge-flit (seeds 1 to 3), unit-rx link-edge phase,
        a_take_down and a_take_first_up of mr_rx_chk, c_flit_first_down and
        c_take_first_up
+
+8 Review of this release's changes
+==================================
+
+Three changes of this release were reviewed against the requirements, the
+miri-rtr Microarchitecture and the miri-rtr Interface Specification. They are
+the metric bus per tile row of mr_cong (Microarchitecture, sections 2 and
+8.2), the signed headroom compare for a lowered GNT_CAP (Interface
+Specification, section 7.2) and the specification answers added in sections
+4.1, 4.3, 5.5, 5.7, 6, 7.4 and 9 of the Interface Specification. The faults
+that could be shown with a concrete case are listed in the following table.
+None of them has been fixed yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A GNT_CAP write lowering the cap from 54 to 18 is accepted in cycle
+       A. From cycle A + 2 the new value is in force (section 7.1), but
+       grants use it only from A + 3. In A + 2 an output with 36 granted
+       and unsent flits is granted a 9-flit packet under the old cap, so 45
+       flits are granted and unsent against a cap in force of 18. The GNT_CAP
+       row of section 7.2 says that no grant is made past the cap in force
+       and, two sentences later, that grants use the new cap from A + 3.
+     - minor
+     - None in the RTL, which grants against the cap of the cycle before.
+       Section 7.2 should say that a grant is checked against the cap in
+       force in the cycle before it, so a grant in A + 2 can exceed a lowered
+       cap and counts among the flits granted before the lowering.
+     - a_cap of mr_col_chk checks every grant against the cap of the cycle
+       before, in top2-gnt-cap-range (lowering and raising writes). No pin
+       shows the grant cycle.
+   * - C2
+     - GNT_CAP keeps any value up to 1,023 and lowers the hot-spot wait only
+       while the granted and unsent flits reach it. In the case of review
+       R10, about 116 flits were granted and unsent and a head waited 679
+       cycles. With GNT_CAP written to 128, the cap no longer limits that
+       case, so the fix of R10 no longer applies and the 640-cycle bound of
+       section 11 is not met. The bound of the
+       hot-spot tests (9 cycles per other sender plus GNT_CAP plus 28) is
+       640 cycles at 54 and grows by one cycle per flit of cap above it.
+     - minor
+     - None in the RTL, because the cap is set by software. Sections 7.2
+       and 11 of the Interface Specification should state that the hot-spot
+       figure holds for GNT_CAP up to 54 and that higher values lengthen
+       the longest head wait.
+     - No test covers it yet. make perf-hotspot runs at the reset value
+       only.
+   * - C3
+     - An input has open packets on all eight VCs, each with only its head
+       stored, when link_up is first seen low in cycle T. Truncations are
+       carried out one VC per cycle, so the last of them is carried out in
+       T + 8 at the earliest (section 6, and section 7.4 raises them one
+       cycle apart). The packet of that VC gets the credits of its output on
+       in_cr in T + 2, so it cannot be granted before T + 3, and the second
+       case of section 6 says that its head is the tail. If it is granted in
+       any cycle from T + 3 to T + 7, its head is read out before its
+       truncation is carried out, and the rules of the same section then
+       give an added flit as the tail. A model written from the second case
+       expects a one-flit packet where the core can send two flits.
+     - major
+     - Section 6 should count the bound of the second case from the cycle in
+       which the truncation of the packet's VC is carried out, and state the
+       order of truncations. The design takes the lowest-numbered pending
+       VC first, so the bound becomes T + 3 plus the number of VCs of that input
+       truncated before it, at most T + 10.
+     - No test covers it yet.
+   * - C4
+     - Section 5.7 gives the draw of cycle t from S(t - 2), and section 7.2
+       has every choice use the values in force in its cycle. The draw is
+       made in two registered steps (Microarchitecture, section 9.2), so
+       the product of cycle t - 2 uses GROUP_COUNT of that cycle, and the
+       step over G and the validity test of cycle t - 1 use GROUP_COUNT and G
+       of that cycle. With G at 0, GROUP_COUNT written from 4 to 8 in cycle A
+       and S(A) equal to 0x8000, the draw of A + 2 is J = 3 and I = 4 by
+       section 5.7, but 1 and 2 in the design. The draws of A + 2 and
+       A + 3 are scaled by the old count. With SWITCH_ID written from group
+       0 to group 2 in A and J = 1, the draw of A + 2 steps over the old G
+       and is group 2, the new G, although section 5.7 says that a draw is
+       never G. The slot test rejects that group, so no packet is routed
+       through it, but a model that follows section 5.7 fills the slot with
+       group 1 and gives later heads a Valiant candidate that the core does
+       not have.
+     - minor
+     - None in the RTL. Section 7.2 should list GROUP_COUNT and SWITCH_ID
+       among the registers with a delay, with draws that follow the new
+       value from cycle A + 4, and section 5.7 should limit "never G" to
+       draws that are not made in cycle A + 2 of a SWITCH_ID write.
+     - No test covers it yet. No test compares inter_group with a model in
+       the cycles after a GROUP_COUNT or SWITCH_ID write.
+
+The metric bus per tile row was found clean. The bus only moves the wiring
+of row bank r from mr_cong to mr_top, and every input still reads a flop of
+its own row bank. The other cases below were worked through and held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Staleness of the row bus
+     - An event in cycle t reaches the term in t + 1, metric_q in t + 2,
+       col_metric_q in t + 3 and row_metric_q in t + 4, which every input of
+       the row reads directly. That meets the 4-cycle bound, as before the
+       change, and mr_cong_chk asserts the two-cycle lag for every row bus
+       and every input's copy.
+   * - Reset of the row bus
+     - The column and row banks reset to 0, while a down output's metric is
+       255 at the reset weights. The first head is taken in R + 1 at the
+       earliest and costed in R + 3. Every metric is then equal, and no
+       Valiant slot is filled before GROUP_COUNT is written, so the choice
+       is port0 and minimal whichever value is seen.
+   * - Readers of the per-port copies
+     - The route pipeline of each input reads cong_if[p].metrics, which
+       mr_top now drives. The
+       field and order_busy_any keep their per-port copies on the cong
+       modport, and the unit testbench of mr_rx drives the metrics of its
+       own interface, so no reader changed.
+   * - Raising GNT_CAP after a lowering
+     - The headroom register holds the new cap minus the unsent flits from
+       A + 3. A raise while the headroom is negative leaves it negative or
+       zero until enough flits leave, so no grant passes the new cap. The
+       12-bit signed headroom holds 18 minus 1,023, the largest negative
+       value.
+   * - GNT_CAP writes at each cycle offset against a grant
+     - A grant of cycle k enters the unsent count of k + 1, and the
+       headroom of k + 1 takes the cap of cycle k, so a grant in A + 2 and
+       the first new cap in A + 3 never miss each other. Only the wording
+       of C1 is at fault.
+   * - Lowering GNT_CAP during a hot spot
+     - Granted flits stay granted and leave at the link rate, and no grant
+       is made until the unsent flits fall to the new cap less the grant.
+       Fewer flits then wait ahead of a head, so the lowering adds no wait
+       of its own. The throughput lost to a low cap is already a known
+       issue.
+   * - Reset outputs and length (section 9)
+     - link_reset, out_valid, out_cr_valid and the AXI4-Lite ready and
+       valid outputs are gated with rst_n, so they hold in the first cycle
+       of reset, as section 9 says. irq, driven from a register, is low
+       from cycle R after a one-cycle reset.
+   * - Start-up after reset (sections 4.1, 4.3 and 9)
+     - With link_up low in R and high in R + 1, link_reset falls in R + 1,
+       the port is up in R + 1, the first count-0 message can leave in
+       R + 3 and the first advertised credits in R + 5. The three sections
+       agree on these cycles.
+   * - LFSR after reset (section 5.7)
+     - LFSR_SEED resets to 1, so the LFSR holds 1 in R and R + 1. Draws of
+       R and R + 1 read states from before R, but GROUP_COUNT resets to 1
+       and a write accepted in R is in force from R + 2, so no such draw is
+       valid.
+   * - Draw coverage (section 5.7)
+     - The LFSR was stepped through all 65,535 states for every GROUP_COUNT
+       from 3 to 512. Every value of J recurs within 17 (GROUP_COUNT - 1)
+       cycles, so the claim of section 5.7 holds.
+   * - Port and VC of a log entry (section 7.4)
+     - A head that ends an open packet of its VC names that VC, which is
+       also the VC of the truncated packet. A refund past 512 names the
+       output whose counter it is, which is the port whose in_cr brings
+       that counter's credits.
