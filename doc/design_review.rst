@@ -634,7 +634,7 @@ None of them has been fixed yet.
        and unsent flits is granted a 9-flit packet under the old cap, so 45
        flits are granted and unsent against a cap in force of 18. The GNT_CAP
        row of section 7.2 says that no grant is made past the cap in force
-       and, two sentences later, that grants use the new cap from A + 3.
+       and, in the next sentence, that grants use the new cap from A + 3.
      - minor
      - None in the RTL, which grants against the cap of the cycle before.
        Section 7.2 should say that a grant is checked against the cap in
