@@ -103,7 +103,7 @@ yet says so, and the gap is also in the known-issues list of the README.
      - In a 63-to-1 hot spot with a 276-cycle credit delay about 116 flits
        are granted and unsent, and a head waits 679 cycles.
      - critical
-     - A cap on granted and unsent flits per output (register, default 27).
+     - A cap on granted and unsent flits per output (register, default 54).
        The wait is measured from the packet becoming its input's oldest for
        that output.
      - make perf-hotspot at full size: longest head wait 567 cycles against
@@ -616,7 +616,8 @@ the metric bus per tile row of mr_cong (Microarchitecture, sections 2 and
 Specification, section 7.2) and the specification answers added in sections
 4.1, 4.3, 5.5, 5.7, 6, 7.4 and 9 of the Interface Specification. The faults
 that could be shown with a concrete case are listed in the following table.
-None of them has been fixed yet.
+The RTL was left unchanged, and the Interface Specification was corrected to
+state what the RTL does.
 
 .. list-table::
    :header-rows: 1
@@ -637,9 +638,9 @@ None of them has been fixed yet.
        and, in the next sentence, that grants use the new cap from A + 3.
      - minor
      - None in the RTL, which grants against the cap of the cycle before.
-       Section 7.2 should say that a grant is checked against the cap in
-       force in the cycle before it, so a grant in A + 2 can exceed a lowered
-       cap and counts among the flits granted before the lowering.
+       Section 7.2 now states that a grant in cycle t is checked against the
+       cap in force in t - 1, so a grant in A + 2 can exceed a lowered cap
+       and counts among the flits granted before the lowering.
      - a_cap of mr_col_chk checks every grant against the cap of the cycle
        before, in top2-gnt-cap-range (lowering and raising writes). No pin
        shows the grant cycle.
@@ -653,10 +654,11 @@ None of them has been fixed yet.
        hot-spot tests (9 cycles per other sender plus GNT_CAP plus 28) is
        640 cycles at 54 and grows by one cycle per flit of cap above it.
      - minor
-     - None in the RTL, because the cap is set by software. Sections 7.2
-       and 11 of the Interface Specification should state that the hot-spot
-       figure holds for GNT_CAP up to 54 and that higher values lengthen
-       the longest head wait.
+     - None in the RTL, because the cap is set by software. Section 11 of
+       the Interface Specification now states that the hot-spot figure
+       holds for GNT_CAP up to 54 and that each flit of cap above it can add
+       about one cycle to the longest head wait, and the GNT_CAP row of
+       section 7.2 points to it.
      - No test covers it yet. make perf-hotspot runs at the reset value
        only.
    * - C3
@@ -672,11 +674,12 @@ None of them has been fixed yet.
        give an added flit as the tail. A model written from the second case
        expects a one-flit packet where the core can send two flits.
      - major
-     - Section 6 should count the bound of the second case from the cycle in
-       which the truncation of the packet's VC is carried out, and state the
-       order of truncations. The design takes the lowest-numbered pending
-       VC first, so the bound becomes T + 3 plus the number of VCs of that input
-       truncated before it, at most T + 10.
+     - None in the RTL. Section 6 now states that pending truncations are
+       carried out one per cycle from T + 1, the lowest-numbered pending VC
+       first, and counts the bound of the second case from the cycle C in
+       which the truncation of the packet's VC is carried out, as the later
+       of T + 3 and C + 2. After a link fall with eight VCs open this is at
+       most T + 10.
      - No test covers it yet.
    * - C4
      - Section 5.7 gives the draw of cycle t from S(t - 2), and section 7.2
@@ -695,10 +698,11 @@ None of them has been fixed yet.
        group 1 and gives later heads a Valiant candidate that the core does
        not have.
      - minor
-     - None in the RTL. Section 7.2 should list GROUP_COUNT and SWITCH_ID
+     - None in the RTL. Section 7.2 now lists GROUP_COUNT and SWITCH_ID
        among the registers with a delay, with draws that follow the new
-       value from cycle A + 4, and section 5.7 should limit "never G" to
-       draws that are not made in cycle A + 2 of a SWITCH_ID write.
+       value from cycle A + 4. Section 5.7 gives the cycle of each value a
+       draw uses and limits "never G" to draws other than that of A + 2
+       after a SWITCH_ID write.
      - No test covers it yet. No test compares inter_group with a model in
        the cycles after a GROUP_COUNT or SWITCH_ID write.
 

@@ -444,7 +444,12 @@ second, which is t0. A seed of 0 loads as 1. The group drawn in cycle t is
 ``J >= G``, otherwise ``I = J``.
 
 A draw is valid when GROUP_COUNT is 3 or more and I is below GROUP_COUNT and
-below 512, so a draw is never G. With GROUP_COUNT from 3 to 512 and G below
+below 512. The draw is made in two registered steps. J uses GROUP_COUNT in
+force in cycle t - 2, and the step over G and the validity test use G and
+GROUP_COUNT in force in cycle t - 1. A draw is therefore never the G in
+force in its cycle, except the draw of cycle A + 2 after a SWITCH_ID write
+accepted in cycle A, which can be the new G (section 7.2). The slot test
+below rejects such a group. With GROUP_COUNT from 3 to 512 and G below
 it, every draw is valid, and every group other than G below GROUP_COUNT is
 drawn at least once in any 17 (GROUP_COUNT - 1) consecutive cycles while
 LFSR_SEED, GROUP_COUNT and SWITCH_ID are not written.
@@ -573,25 +578,34 @@ they arrive, whether or not out_ready takes them on the output link.
 
 Let T be the cycle in which link_up is first seen low, the timeout is
 reached, the next head is taken on in_valid, or the overflowing flit is
-taken. The outcome then follows from the pins in two cases.
+taken. A truncation caused by the next head or by an overflowing flit is
+carried out in cycle T. A truncation caused by link down or by a timeout is
+pending from cycle T + 1, and an input carries out its pending truncations
+one per cycle, the lowest-numbered pending VC first. A cycle in which intake
+carries out a truncation of its own (a next head, an overflowing flit, or a
+head taken on a VC whose truncation is pending) carries out no other. Let C
+be the cycle in which the truncation of the packet's VC is carried out. When
+link_up falls and stays low with packets open on k VCs of an input and no
+other truncation pending, C of the n-th lowest of those VCs is T + n, and
+the last is carried out in T + k, at most T + 8. The outcome then follows
+from the pins in two cases.
 
 - The tail is an added flit when the packet's head was offered on out_valid
   in cycle T or earlier, also when out_ready has not taken it.
 - The last stored flit is the tail when the packet cannot be granted before
-  cycle T + 3, for example because the credits that it needs at its output
-  (section 4.2) arrive on in_cr in cycle T + 2 or later.
+  the later of cycles T + 3 and C + 2, for example because the credits that
+  it needs at its output (section 4.2) arrive on in_cr no earlier than the
+  later of cycles T + 2 and C + 1.
 
 Otherwise the outcome depends on the cycle of the grant, which has no fixed
 distance from the pins.
 
 The first case has one exception, for a packet ended by the next head or by
 an overflowing flit. Intake holds a stored head for one cycle when it ends
-an open packet of its VC, or when a truncation of its VC has not yet been
-carried out (at the earliest in the cycle after its cause, and one VC per
-cycle). Every stored flit that follows in consecutive cycles is then held as
-well, until a cycle takes no stored flit. When the flit taken in cycle T - 1
-is held in this way and belongs to the packet being ended, that flit becomes
-the tail.
+an open packet of its VC, or when a truncation of its VC is pending. Every
+stored flit that follows in consecutive cycles is then held as well, until a
+cycle takes no stored flit. When the flit taken in cycle T - 1 is held in
+this way and belongs to the packet being ended, that flit becomes the tail.
 
 7 Registers
 ===========
@@ -747,12 +761,20 @@ RX_TIMEOUT       An open packet times out in the first cycle in which the
 REROUTE_TIMEOUT  A waiting request whose wait already reaches a lower value
                  is denied as if it had just reached it. A higher value lets
                  a request wait on.
-GNT_CAP          An output is granted a packet only while its granted and
-                 unsent flits plus the flits of the grant do not exceed the
-                 cap in force. Grants use the new cap from cycle A + 3.
-                 Flits granted before a lowering stay granted, so the
-                 granted and unsent flits can stay above the new cap until
-                 they leave, and the output is granted nothing meanwhile.
+GNT_CAP          An output is granted a packet in cycle t only while its
+                 granted and unsent flits plus the flits of the grant do not
+                 exceed the cap in force in cycle t - 1. Grants therefore
+                 use the new cap from cycle A + 3, and a grant in A + 2 can
+                 exceed a lowered cap. Such a grant counts among the flits
+                 granted before the lowering. Those flits stay granted, so
+                 the granted and unsent flits can stay above the new cap
+                 until they leave, and the output is granted nothing
+                 meanwhile. A cap above 54 lengthens the hot-spot wait
+                 (section 11).
+GROUP_COUNT,     Draws (section 5.7) follow the new value from cycle A + 4.
+SWITCH_ID        The draws of A + 2 and A + 3 are scaled by the old
+                 GROUP_COUNT, and the draw of A + 2 also steps over the
+                 old G and is tested against the old GROUP_COUNT.
 LFSR_SEED        Every input's LFSR holds the seed in cycle A + 3.
 CONG_CTRL 15:0   Each port compares the interval in force with the cycles
                  since its last message, in every cycle.
@@ -1041,3 +1063,9 @@ is on out_valid. The hot-spot wait of a packet counts from the cycle it
 becomes its input's oldest packet for the hot output (its predecessor from
 that input has left, or it arrived when none was waiting) to the cycle its
 head leaves.
+
+The hot-spot figure holds for GNT_CAP up to 54, its reset value, at which
+make perf-hotspot measures it. Each flit of cap above 54 can add about one
+cycle to the longest head wait, because more granted and unsent flits can
+wait ahead of a head. The 640-cycle figure is therefore not assured for a
+higher cap.

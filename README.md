@@ -117,9 +117,9 @@ Every item below is open.
 | Item | Reason |
 |---|---|
 | Uniform throughput falls with a low GNT_CAP | Software that sets GNT_CAP below about 40 gives up throughput, as make perf-uniform showed at the reset value of the first plan (the Verification document, section 3). |
-| Hot-spot wait grows with a high GNT_CAP | A GNT_CAP above 54 lifts the bound of the hot-spot tests by one cycle per flit and can undo the fix of review R10, and the specification does not yet say so (the Design Review, finding C2). |
-| Tail of a truncated packet with several VCs open | The second case of the truncated-tail rule does not allow for truncations carried out one VC per cycle, so a packet truncated late can get an added tail where the rule gives its last stored flit (the Design Review, finding C3). |
-| Valiant draws after a GROUP_COUNT or SWITCH_ID write | The draws of cycles A + 2 and A + 3 use the old values, which the specification does not state, and no test compares them with a model (the Design Review, finding C4). |
+| Hot-spot wait grows with a high GNT_CAP | A GNT_CAP above 54 can add about one cycle per flit to the longest head wait and undo the fix of review R10 (the Interface Specification, section 11). No test covers it, because make perf-hotspot runs at the reset value only (the Design Review, finding C2). |
+| Tail of a truncated packet with several VCs open | The truncated-tail rule now counts from the cycle in which each VC's truncation is carried out (the Interface Specification, section 6), but no test covers several VCs truncated together (the Design Review, finding C3). |
+| Valiant draws after a GROUP_COUNT or SWITCH_ID write | The draws of cycles A + 2 and A + 3 use old values (the Interface Specification, section 7.2), and no test compares them with a model (the Design Review, finding C4). |
 | Request window over its cell budget | After two reworks the window came to 82,292 cells before ABC against its budget of 50,000 (5,752 flops against 6,000), and the window of this release reads 84,999 (5,758 flops) with the request fields selected per VC (the Implementation document, section 2.8). The rest is per entry by structure: target counts, room compares, wait counters and the dispatch pair rules. Reaching the budget needs changes to the rules of the Microarchitecture document, sections 3.1 and 3.4 (the Implementation document, section 1.4). |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8, so there only slang reads the whole top (the Verification document, section 8). |
 | Order check skips moved packets | A packet moved to its alternate leaves with the same routing state and VC as one routed Valiant at its head, so the scoreboard can tell them apart only by time. A head that leaves within REROUTE_TIMEOUT cycles of entering, or while REROUTE_TIMEOUT is 0, has not moved and keeps its order. The order of a pair is not checked when the older packet leaves on a Valiant route later than that. Ordered packets are always checked (the Interface Specification, section 10). |
