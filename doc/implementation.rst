@@ -671,69 +671,83 @@ Command                                    Action
 -----------
 
 The results of this release stand for its RTL and flow files (revision
-8df7cc0). Each unit was laid out with ``scripts/pnr.sh UNIT`` on three
-threads (two for the smaller units) in a copy of the repository taken
-during the work on this release, beside up to four other layouts and a CI
-run on the shared 8-core machine, at a load average of 9 to 35. The results
-were then copied into one copy of revision 8df7cc0, where
-``scripts/pnr.sh --recheck`` synthesized every unit again and found the
-files of its synthesis byte for byte those of its layout (section 2.2).
-They are listed in the following table as printed by
-``scripts/pnr_report.sh``, with setup slack and hold slack in ps. Time and
-memory are those of the layout runs.
+53769cb, whose RTL and flow files the later revisions of this release leave
+unchanged). Each unit was laid out with ``scripts/pnr.sh UNIT`` on three
+threads (two for some of the smaller units) in a copy of the repository
+taken during the work on this release or the one before, beside up to three
+other layouts, simulations and a CI run on the shared 8-core machine. The
+results were then copied into one copy of the RTL of this release, where
+``scripts/pnr.sh --recheck`` synthesized every unit whose sources had
+changed since its layout and found the files of its synthesis byte for byte
+those of its layout (section 2.2). They are listed in the following table as
+printed by ``scripts/pnr_report.sh``, with setup slack and hold slack in ps.
+Time and memory are those of the layout runs. A verdict of pass, rechecked
+marks a result whose manifest was renewed by a recheck, in this release or
+the one before.
 
-====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  ======  ===============
-Unit                  Size  Cells   Area (um2)  Util.   Unrouted  DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time    Memory  Verdict
-====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  ======  ===============
-mr_vcsel              full  957     100.7       46.5 %  0         0    885.1     89.3     1,275.1   48.6     5 min   1.2 GB  pass, rechecked
-mr_adapt              full  6,518   669.3       42.9 %  0         0    344.6     32.0     825.4     38.9     18 min  2.4 GB  pass, rechecked
-mr_tx                 full  4,809   609.3       45.5 %  0         0    146.4     44.8     281.7     24.6     13 min  2.0 GB  pass, rechecked
-mr_rx                 full  8,989   1,211.8     43.0 %  0         0    263.7     43.0     748.6     35.6     48 min  3.3 GB  pass, rechecked
-mr_route              full  13,953  3,917.4     31.0 %  0         0    334.0     22.4     786.2     30.9     31 min  7.0 GB  pass, rechecked
-mr_cong               full                                                                                                   fail, no result
-mr_ibuf_room          full  1,674   206.2       40.7 %  0         0    160.0     84.5     533.1     74.1     6 min   2.6 GB  pass, rechecked
-mr_ibuf_dispatch      full  2,589   357.0       49.5 %  0         0    456.2     30.8     692.0     27.8     8 min   1.7 GB  pass, rechecked
-mr_ibuf_free          full  1,022   1,215.6     41.4 %  0         0    1,204.6   20.9     1,403.0   49.6     10 min  1.6 GB  pass, rechecked
-mr_ibuf_route         full  4,699   2,756.3     41.1 %  0         0    262.4     35.4     590.2     62.8     14 min  3.0 GB  pass, rechecked
-mr_ibuf_store         full                                                                                                   fail, no result
-mr_ibuf_window_entry  full                                                                                                   fail, no result
-mr_ibuf_window_fit    full  9,225   916.3       39.1 %  0         0    224.2     104.3    562.8     94.5     19 min  3.4 GB  pass, rechecked
-mr_ibuf_window_ctrl   full  29,790  3,661.6     44.7 %  0         0    -50.3     26.4     2.5       -34.8    71 min  9.0 GB  fail, setup and hold WC
-mr_ibuf_window_count  full                                                                                                   fail, no result
-mr_ibuf_window_send   full  11,742  1,256.2     42.9 %  0         0    -70.0     57.4     413.7     49.3     40 min  3.8 GB  fail, setup WC
-mr_ibuf_window_pick   full  4,148   410.9       49.8 %  0         0    20.7      56.7     246.6     92.2     10 min  2.2 GB  pass
-mr_ibuf_order         full  3,156   430.9       42.9 %  0         0    579.0     49.4     738.2     31.1     15 min  1.8 GB  pass, rechecked
-mr_csr                td2   18,181  2,450.4     42.8 %  0         0    617.8     47.5     759.2     47.9     57 min  6.1 GB  pass, rechecked
-mr_tile_slots         td2                                                                                                    fail, no result
-mr_col_alloc          full                                                                                                   fail, no result
-mr_col_load           full  6,988   792.1       27.3 %  0         0    126.9     62.4     829.0     78.9     11 min  3.3 GB  pass, rechecked
-mr_col_buf            full                                                                                                   fail, no result
-mr_col_out            full                                                                                                   fail, no result
-mr_tile_rowbuf        full                                                                                                   fail, no result
-mr_tile_xbar          td2   6,348   805.3       47.5 %  0         0    192.0     52.0     568.7     46.9     15 min  2.9 GB  pass, rechecked
-====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  ======  ===============
+====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  =======  =======  ==========================
+Unit                  Size  Cells   Area (um2)  Util.   Unrouted  DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time     Memory   Verdict
+====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  =======  =======  ==========================
+mr_vcsel              full  957     100.7       46.5 %  0         0    885.1     89.3     1,275.1   48.6     5 min    1.2 GB   pass, rechecked
+mr_adapt              full  6,518   669.3       42.9 %  0         0    344.6     32.0     825.4     38.9     18 min   2.4 GB   pass, rechecked
+mr_tx                 full  4,809   609.3       45.5 %  0         0    146.4     44.8     281.7     24.6     13 min   2.0 GB   pass, rechecked
+mr_rx                 full  8,989   1,211.8     43.0 %  0         0    263.7     43.0     748.6     35.6     48 min   3.3 GB   pass, rechecked
+mr_route              full  13,953  3,917.4     31.0 %  0         0    334.0     22.4     786.2     30.9     31 min   7.0 GB   pass, rechecked
+mr_cong               full                                                                                                     fail, no result
+mr_ibuf_room          full  1,674   206.2       40.7 %  0         0    160.0     84.5     533.1     74.1     6 min    2.6 GB   pass, rechecked
+mr_ibuf_dispatch      full  2,589   357.0       49.5 %  0         0    456.2     30.8     692.0     27.8     8 min    1.7 GB   pass, rechecked
+mr_ibuf_free          full  1,022   1,215.6     41.4 %  0         0    1,204.6   20.9     1,403.0   49.6     10 min   1.6 GB   pass, rechecked
+mr_ibuf_route         full  4,699   2,756.3     41.1 %  0         0    262.4     35.4     590.2     62.8     14 min   3.0 GB   pass, rechecked
+mr_ibuf_store         full  16,756  8,654.2     41.6 %  0         0    478.4     26.9     1,059.9   92.4     34 min   8.8 GB   pass
+mr_ibuf_window_entry  full                                                                                                     fail, no result
+mr_ibuf_window_fit    full  9,225   916.3       39.1 %  0         0    224.2     104.3    562.8     94.5     19 min   3.4 GB   pass, rechecked
+mr_ibuf_window_ctrl   full  29,790  3,661.6     44.7 %  0         0    -50.3     26.4     2.5       -34.8    71 min   9.0 GB   fail, setup WC and hold WC
+mr_ibuf_window_count  full                                                                                                     fail, no result
+mr_ibuf_window_send   full  11,742  1,256.2     42.9 %  0         0    -70.0     57.4     413.7     49.3     40 min   3.8 GB   fail, setup WC
+mr_ibuf_window_pick   full  4,148   410.9       49.8 %  0         0    20.7      56.7     246.6     92.2     10 min   2.2 GB   pass
+mr_ibuf_order         full  3,156   430.9       42.9 %  0         0    579.0     49.4     738.2     31.1     15 min   1.8 GB   pass, rechecked
+mr_csr                td2   18,181  2,450.4     42.8 %  0         0    617.8     47.5     759.2     47.9     57 min   6.1 GB   pass, rechecked
+mr_tile_slots         td2   35,535  4,655.0     40.2 %  0         0    394.5     44.0     1,052.4   78.3     100 min  11.5 GB  pass
+mr_col_alloc          full  15,927  1,903.2     42.2 %  0         0    25.8      54.4     252.0     73.6     52 min   5.4 GB   pass
+mr_col_load           full  6,988   792.1       27.3 %  0         0    126.9     62.4     829.0     78.9     11 min   3.3 GB   pass, rechecked
+mr_col_buf            full  18,753  2,633.5     41.5 %  0         0    312.4     51.5     444.4     63.5     47 min   6.2 GB   pass
+mr_col_out            full                                                                                                     fail, no result
+mr_tile_rowbuf        full  20,320  2,894.6     42.1 %  0         0    487.6     51.4     1,073.7   59.6     57 min   7.0 GB   pass
+mr_tile_xbar          td2   6,348   805.3       47.5 %  0         0    192.0     52.0     568.7     46.9     15 min   2.9 GB   pass, rechecked
+====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  =======  =======  ==========================
 
-Fifteen of the 26 units and parts pass. mr_ibuf_window_pick and
-mr_ibuf_window_ctrl were laid out again with the request choice budgets of
-section 2.7, mr_ibuf_window_pick on revision a41c0c7 and
-mr_ibuf_window_ctrl on revision f1661b2, each with ``PNR_CORES=3
-scripts/pnr.sh UNIT`` beside two to three other layouts. Their rows above
-are those runs. With the shared boundary mr_ibuf_window_pick had failed
-setup at WC by 66.9 ps from cand to win, and with its own it passes with
-20.7 ps at win[16]. mr_ibuf_window_ctrl, which had passed with the shared
-boundary, now fails setup at WC by 50.3 ps from the window input
-order_hold[13] to pick_cand[54], by 14.1 ps from pick_win[18] to age_q, and
-hold at WC by 34.8 ps. Its detailed router went from 10,025 violations
-after the first pass to none. mr_ibuf_window_send fails setup at WC by
-70.0 ps from busy_buf to sel_entry with the shared boundary, and it has no
-boundary of its own (section 2.7). mr_tile_rowbuf was
-stopped by the out-of-memory killer of the kernel at 7.1 GB in its detailed
-routing, when a CI run shared the machine. mr_ibuf_window_entry was still
-in detailed routing when this table was taken, and mr_ibuf_store, mr_ibuf_window_count, mr_tile_slots, mr_col_alloc
-and mr_col_buf were not laid out on the RTL of this release. mr_col_out was
-stopped by hand in its first detailed routing pass at 11.4 GB, and the
-detailed router of mr_cong grows past the memory of the machine (section
-2.7).
+Twenty of the 26 units and parts pass. mr_tile_rowbuf, mr_col_alloc,
+mr_col_buf, mr_ibuf_store and mr_tile_slots were laid out on the RTL of this
+release with their settings of sections 2.7 and 2.9. mr_col_alloc was laid
+out after the signed headroom compare of this release (the Interface
+Specification, section 7.2), and an earlier run on the RTL before it passed
+with 33.1 ps of setup slack at WC. The detailed routers went from 3,965
+violations after the first pass to none after the fifth (mr_tile_rowbuf),
+from 4,977 to none after the seventh (mr_col_alloc), from 3,280 to none
+after the sixth (mr_col_buf), from 4,039 to none after the fifth
+(mr_ibuf_store) and from 12,967 to none after the ninth (mr_tile_slots).
+mr_tile_slots gave the figures of its run on the previous release, and its
+flow was held for about 3 minutes at global routing to leave memory to
+another layout, which its time includes. mr_ibuf_window_count was in the
+first pass of its detailed router, at 8.5 GB, when this table was taken and
+has no result.
+
+mr_ibuf_window_pick and mr_ibuf_window_ctrl were laid out again with the
+request choice budgets of section 2.7, mr_ibuf_window_pick on revision
+a41c0c7 and mr_ibuf_window_ctrl on revision f1661b2. With the shared
+boundary mr_ibuf_window_pick had failed setup at WC by 66.9 ps from cand to
+win, and with its own it passes with 20.7 ps at win[16]. mr_ibuf_window_ctrl,
+which had passed with the shared boundary, now fails setup at WC by 50.3 ps
+from the window input order_hold[13] to pick_cand[54], by 14.1 ps from
+pick_win[18] to age_q, and hold at WC by 34.8 ps. Its detailed router went
+from 10,025 violations after the first pass to none. The request choice
+therefore does not close part by part (section 2.7).
+mr_ibuf_window_entry passed with the shared boundary (14.6 ps of setup slack
+at WC) but has no layout with its budgets of section 2.7.
+mr_ibuf_window_send fails setup at WC by 70.0 ps from busy_buf to sel_entry
+with the shared boundary, and it has no boundary of its own. mr_col_out has
+no result on this RTL, and the detailed router of mr_cong grows past the
+memory of the machine (section 2.7).
 
 The runs described below were made on earlier revisions.
 
@@ -861,12 +875,6 @@ first pass to none after the fifth. The worst setup path runs from the
 buf_length input through the arbiters to the buf_pop output, the path
 between the parts named above.
 
-mr_tile_rowbuf has not been laid out yet, so make pnr fails on it. The file
-list ``rtl/mr_rtl.f``, to which ``rtl/mr_tile_xbar.sv`` was added, is in
-the manifest of every unit (section 2.2), so every result of the tables
-above except mr_tile_xbar must also be laid out again before it passes
-against this copy.
-
 The parts of mr_col (section 2.7) were laid out at full size on the RTL of
 this release, one at a time with ``PNR_CORES=3 scripts/pnr.sh UNIT``,
 beside three other layouts and the builds of the machine. Their results are
@@ -890,10 +898,8 @@ the clock tree inserted 73 buffers at 248 endpoints, and after global
 routing the worst setup slack was 13.2 ps at pop[6] with no hold violation.
 The detailed router had reached 90 % of its first pass after 11 minutes
 with 8,218 violations and 11.4 GB, from 1.2 GB at the end of track
-assignment. The layout of mr_col_alloc with the shared SDC, with about as
-many cells at 40 %, peaked at 5.3 GB. mr_col_alloc and mr_col_buf were not
-laid out with their settings, because the machine had no layout capacity
-left for them before this release (section 2.7).
+assignment. The layouts of mr_col_alloc and mr_col_buf with their settings, with
+about as many cells at 40 %, peaked at 5.4 and 6.2 GB.
 
 The routed mr_tx netlist of revision 8b3d4de passed ``scripts/pnr_gate.sh``
 in 43 cycles. The testbench first failed on a port width, because the
@@ -1095,22 +1101,17 @@ listed in the following table.
 ====================  ====  ==================================================
 Unit                  Size  State
 ====================  ====  ==================================================
-mr_cong               full  Detailed router stopped for memory
-mr_col_alloc          full  Not run with its unit SDC, the run with the shared
-                            SDC fails the split budget of the charge
-mr_col_out            full  Stopped by hand in detailed routing, first pass
-mr_col_buf            full  Not run
-mr_ibuf_store         full  Not laid out on the RTL of this release
-mr_ibuf_window_entry  full  Not laid out yet, with its unit SDC of this
-                            section
+mr_cong               full  Detailed router grows past the memory of the
+                            machine in its first pass (six runs)
+mr_col_out            full  Stopped by hand in detailed routing at 11.4 GB,
+                            not laid out again
+mr_ibuf_window_entry  full  Not laid out with its budgets of this section
 mr_ibuf_window_ctrl   full  Setup fails by 50.3 ps and hold by 34.8 ps at
                             WC with the request choice budgets (section 2.5)
-mr_ibuf_window_count  full  Not laid out yet (section 2.8)
+mr_ibuf_window_count  full  No result, in detailed routing when this release
+                            was taken
 mr_ibuf_window_send   full  Setup fails by 70.0 ps on a path with no flop,
                             no boundary of its own (section 2.5)
-mr_tile_slots         td2   Not laid out on the RTL of this release
-mr_tile_rowbuf        full  Stopped by the out-of-memory killer in detailed
-                            routing (section 2.5)
 ====================  ====  ==================================================
 
 Up to this release mr_cong gave every input its own copy of every output's
@@ -1191,9 +1192,9 @@ field and busy flags as flops of their own, 4,768 flops in all, with
 ``syn/pnr/mr_cong.tcl`` as the canonicalize step of synthesis. The die is
 sized for the default pin spacing, so that the ports take about two thirds
 of the pin positions, and the flops are no longer held in global placement.
-The change touches ``rtl/if/mr_cong_if.sv``, which is in the manifest of
-mr_tx, so the mr_tx result must be rechecked (section 2.2), which has not
-been done.
+The change touches ``rtl/if/mr_cong_if.sv``, which is in the manifests of
+mr_tx and mr_adapt, and the recheck of section 2.2 found the synthesis of
+both unchanged.
 The runs on this RTL were made with ``PNR_CORES=3 scripts/pnr.sh
 mr_cong`` beside two to three other layouts, with pins at the default
 spacing of two tracks. Their settings are listed in the following table.
