@@ -1035,8 +1035,10 @@ largest blocks are the four mr_ibuf (about 107,000 cells with their request
 window), the four tile slot blocks (about 46,000) and the 16 row buffers
 (about 21,200).
 
-``make pnr-top`` was run as one command on revision b38c045, beside three
-to four layouts at a load average of 10 to 14. Synthesis passed, and the
+``make pnr-top`` was run as one command on revision b38c045, whose RTL is
+that of the previous release and lacks the signed headroom compare of the
+column allocator and the metric row buses of mr_cong of this release, beside
+three to four layouts at a load average of 10 to 14. Synthesis passed, and the
 Icarus compile of the gate test was then stopped by the out-of-memory
 killer of the kernel after 47 s at 10.1 GB, so the command failed at its
 second step. top2-smoke was then run alone on the same netlist with
@@ -1044,7 +1046,8 @@ second step. top2-smoke was then run alone on the same netlist with
 started once more when 15 GB were free, and its compile was stopped by the
 same killer after 2 min 28 s at 15.5 GB. The compile of the cell models
 therefore needs more than 15.5 GB for this netlist, which is not free beside
-layouts, and the gate test has not been run on this RTL. The results are
+layouts, and the gate test has not been run on that RTL or on the RTL of
+this release. The results are
 listed in the following table.
 
 =======================================  =========================================
