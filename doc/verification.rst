@@ -2339,24 +2339,22 @@ alone at 8.
 ======================
 
 One ``.ci/run`` of the list of section 2.2, in a fresh clone with an empty
-HOME on the development machine and on the RTL of this release (revision
-8df7cc0), ended with 82 passed and 1 failed, with no known failure, in
-42 minutes of wall time. Four layouts and a recheck of layout results ran
-beside it. The failure was the lint entry: its Verilator lint of mr_top at
-TILE_DIM 4 was stopped by the out-of-memory killer of the kernel, and every
-other line of the entry passed. That lint was then run alone in the same
-clone with the command of ``scripts/lint.sh`` and passed with no warning in
-411 s at 6.8 GB. Coverage reached 98.8 % of lines and 99.0 % of branches,
-the mutant check gave 53 killed, 2 proved equivalent and 1 waived, and
-``make formal`` passed its 14 lines. After it only documents changed.
+HOME on the development machine and on revision 86aba21, ended with 100
+passed and 0 failed, with no known failure, in 39 minutes of wall time. One
+to two layouts ran beside it, and the memory left on the machine fell under
+0.5 GB while its lint of mr_top at TILE_DIM 4 ran, which stopped no process.
+Coverage reached 98.8 % of lines and 99.0 % of branches, the mutant check
+gave 53 killed, 2 proved equivalent and 1 waived, and ``make formal`` passed
+its 14 lines. After it only documents changed.
 
 The runs listed below were made outside the list. The full-size runs used
 revision 00ddb46, whose RTL differs from this release in the intake of a
 flit at a link_up edge (the Design Review, section 7), the event slots of
 mr_rx and mr_tx and the advertisement cycle of mr_rx_credit (section 2.9),
-and the split of the tile switch and of the request window into modules,
-which was proved equivalent (the Implementation document, sections 2.5 and
-2.8). The TILE_DIM 2 perf tests of the README were run on this release.
+the split of the tile switch and of the request window into modules, which
+was proved equivalent (the Implementation document, sections 2.5 and 2.8),
+the signed headroom compare of mr_col_alloc and the metric row buses of
+mr_cong. The TILE_DIM 2 perf tests of the README were run on this release.
 
 =======================================  ==================================  =========
 Run                                      Result                              Wall time

@@ -143,12 +143,10 @@ runs `make ci`, which runs dv/tests.txt and ends with `N passed, N failed`.
 CI runs lint, elab, the unit testbenches, the model self-test, the TILE_DIM 2
 top-level tests, coverage, formal and the mutant check. The TILE_DIM 8 and 4
 tests (`make test-full`) and the perf targets run outside CI. One `.ci/run`
-of this release in a fresh clone with an empty HOME took 42 minutes on the
-8-core development machine beside four layouts (82 passed, 1 failed). The
-failure was the Verilator lint of mr_top at TILE_DIM 4, stopped by the
-out-of-memory killer of the kernel, and the same lint run alone afterwards
-passed in 7 minutes at 6.8 GB with no warning. The runner, the test lists
-and their times are given in the Verification document, sections 2 and 9.
+of this release in a fresh clone with an empty HOME took 39 minutes on the
+8-core development machine beside one to two layouts (100 passed, 0 failed).
+The runner, the test lists and their times are given in the Verification
+document, sections 2 and 9.
 
 The make targets are listed in the following table.
 
