@@ -1105,7 +1105,8 @@ listed in the following table.
 Unit                  Size  State
 ====================  ====  ==================================================
 mr_cong               full  Detailed router grows past the memory of the
-                            machine in its first pass (six runs)
+                            machine in its first pass (four of six runs
+                            reached it)
 mr_col_out            full  Stopped by hand in detailed routing at 11.4 GB,
                             not laid out again
 mr_ibuf_window_entry  full  Not laid out with its budgets of this section

@@ -132,7 +132,7 @@ Every item below is open.
 | Order across a change of path beyond the core | Packets of one flow that arrive on different inputs after an upstream path change cannot be ordered by the core, so software or the endpoints must let the old path drain first (the Interface Specification, section 5.4, and the Design Review, section 3, O4). |
 | Hierarchical block ports | Verilator 5.052 copies some unpacked array ports of a hierarchical block at the wrong word offset without a warning, so mr_col_load stays flat and build.sh stops on the fault (the Implementation document, section 3.2). |
 | Directed tests outside CI | top4-directed and top8-directed run with make test-full, outside CI, as both exceed their time targets because the error log sets their pace (the Verification document, section 2.3). |
-| Layout incomplete | make pnr takes 26 units and parts, and 20 of them are routed clean at WC and BC on the RTL of this release (mr_vcsel, mr_adapt, mr_tx, mr_rx, mr_route, mr_csr, mr_tile_slots, mr_tile_rowbuf, mr_tile_xbar, mr_col_alloc, mr_col_load, mr_col_buf and eight parts of mr_ibuf). The request choice of the window does not close part by part: with budgets that add up to one period across mr_ibuf_window_ctrl, mr_ibuf_window_pick and mr_ibuf_window_entry, pick passes but ctrl fails setup and hold at WC by 50.3 and 34.8 ps, and entry has not been laid out with its budgets. mr_ibuf_window_send fails setup at WC by 70.0 ps on a path through the part with no flop, and a boundary of its own needs budgets in five more parts. Reading the request fields a cycle later from the registered tag, or laying out the window whole with its parts as macros, are the ways out, and neither has been tried. mr_cong, now with one metric bus per tile row and 5,379 ports, meets timing after global routing, but in six runs its detailed router grew by 4 to 6 GB a minute in its first pass and has no result. mr_col_out was stopped by hand in detailed routing at 11.4 GB, and mr_ibuf_window_count was still in detailed routing when this release was taken. make pnr does not pass (the Implementation document, sections 2.5 and 2.7 to 2.9). |
+| Layout incomplete | make pnr takes 26 units and parts, and 20 of them are routed clean at WC and BC on the RTL of this release (mr_vcsel, mr_adapt, mr_tx, mr_rx, mr_route, mr_csr, mr_tile_slots, mr_tile_rowbuf, mr_tile_xbar, mr_col_alloc, mr_col_load, mr_col_buf and eight parts of mr_ibuf). The request choice of the window does not close part by part: with budgets that add up to one period across mr_ibuf_window_ctrl, mr_ibuf_window_pick and mr_ibuf_window_entry, pick passes but ctrl fails setup and hold at WC by 50.3 and 34.8 ps, and entry has not been laid out with its budgets. mr_ibuf_window_send fails setup at WC by 70.0 ps on a path through the part with no flop, and a boundary of its own needs budgets in five more parts. Reading the request fields a cycle later from the registered tag, or laying out the window whole with its parts as macros, are the ways out, and neither has been tried. mr_cong, now with one metric bus per tile row and 5,379 ports, meets timing after global routing, but in each of the four full-size runs that reached it the detailed router grew by 4 to 6 GB a minute in its first pass, so it has no result. mr_col_out was stopped by hand in detailed routing at 11.4 GB, and mr_ibuf_window_count was still in detailed routing when this release was taken. make pnr does not pass (the Implementation document, sections 2.5 and 2.7 to 2.9). |
 | Netlist tests of mr_top not run on this RTL | make pnr-top was run as one command on the RTL of the previous release, before the allocator compare and the metric row buses of this release, and stopped at its second step. Synthesis of mr_top at TILE_DIM 2 passed (1,497,025 cells, 39 minutes, 4.3 GB). The Icarus compile of the gate-level test from X was stopped by the out-of-memory killer at 10.1 GB beside three layouts, and again at 15.5 GB when run alone (`scripts/pnr_top.sh gate`), so it needs more memory than is free beside layouts. top2-smoke passed on the same netlist (`scripts/pnr_top.sh smoke`). The gate-level test, with every control output known from reset, last passed on an earlier revision (the Implementation document, section 2.6). |
 
 ## Build and test
