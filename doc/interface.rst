@@ -1065,7 +1065,9 @@ that input has left, or it arrived when none was waiting) to the cycle its
 head leaves.
 
 The hot-spot figure holds for GNT_CAP up to 54, its reset value, at which
-make perf-hotspot measures it. Each flit of cap above 54 can add about one
-cycle to the longest head wait, because more granted and unsent flits can
-wait ahead of a head. The 640-cycle figure is therefore not assured for a
-higher cap.
+make perf-hotspot measures it. A higher cap lets more granted and unsent
+flits wait ahead of a head. With S inputs sending 9-flit packets to one
+output and GNT_CAP at c of 54 or more, no head waits longer than
+9 (S - 1) + c + 28 cycles. That is 640 cycles at full size with the reset
+value and 714 cycles with GNT_CAP at 128, so the 640-cycle figure is not
+assured for a cap above 54.
