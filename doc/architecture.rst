@@ -1340,10 +1340,12 @@ empty, when its bank is not the selected bank, when its group has become G
 or reached GROUP_COUNT, or after a head has costed it. Empty and stale slots
 go first.
 
-At a head, a slot is a candidate when it is valid, its bank is the bank of
-the head, and its group is neither dst_group, G nor beyond GROUP_COUNT. Its
-port is port0 of the entry when usable, otherwise port1. A slot without a
-usable port is no candidate but still counts as costed, so it is replaced.
+An adaptive head costs a slot when the slot is valid, its bank is the bank
+of the head and its group is neither G nor beyond GROUP_COUNT. A costed slot
+is a candidate when its group is also not dst_group and its entry has a
+usable port, which is port0 when usable, otherwise port1. A costed slot that
+fails either of these two tests is no candidate but is replaced all the
+same, so a run of heads to one group does not leave that group in a slot.
 
 9.3 Bank swap
 -------------

@@ -457,16 +457,16 @@ LFSR_SEED, GROUP_COUNT and SWITCH_ID are not written.
 Each input keeps two slots (0 and 1), each holding a drawn group, its group
 table entry and the bank the entry was read from. A slot needs a new group
 when it is empty, when its bank is not the bank selected by BANK_CTRL, when
-its group is G or not below GROUP_COUNT, or when a head has costed it since
-it was filled. In a cycle in which the input routes no head, it fetches the
-draw of that cycle into one such slot, when the draw is valid and differs
-from the group that the other slot holds or is being fetched. An empty or
-stale slot goes before a costed one, and slot 0 before slot 1. A slot that
-is being fetched is not chosen again. The fetch reads the entry from the
-selected bank, and the slot holds the new group from the second cycle after
-the fetch and the old one until then. A slot whose bank is neither the bank
-of the input nor the selected bank is emptied. The two slots never hold the
-same group. Both slots are empty after reset.
+its group is G or not below GROUP_COUNT, or when an adaptive head has costed
+it since it was filled. In a cycle in which the input routes no head, it
+fetches the draw of that cycle into one such slot, when the draw is valid
+and differs from the group that the other slot holds or is being fetched. An
+empty or stale slot goes before a costed one, and slot 0 before slot 1. A
+slot that is being fetched is not chosen again. The fetch reads the entry
+from the selected bank, and the slot holds the new group from the second
+cycle after the fetch and the old one until then. A slot whose bank is
+neither the bank of the input nor the selected bank is emptied. The two
+slots never hold the same group. Both slots are empty after reset.
 
 An input routes a head in the cycle after it takes the head on in_valid. It
 routes it one cycle later when a truncated tail (section 6) was added ahead
@@ -474,14 +474,19 @@ of the head, or ahead of an earlier flit with a flit stored in every cycle
 since. In every other cycle the input routes no head, which includes the
 cycles after payload flits and after heads dropped at intake.
 
-A slot gives an adaptive head a Valiant candidate when, in the cycle in which
-the head is routed, it holds a group read from the bank that the head routes
-with, the group is neither dst_group nor G and is below GROUP_COUNT, and
-port0 or port1 of its entry is usable. The head costs every slot that passes
-all but the last of these tests, so a slot whose entry has no usable port is
-replaced like any costed slot. A costed slot remains a candidate until its
-new group is in place, so heads in close succession can have the same
-candidates.
+A slot gives an adaptive head a Valiant candidate when all of the following
+tests pass in the cycle in which the head is routed:
+
+1. The slot holds a group read from the bank that the head routes with.
+2. The group is not G and is below GROUP_COUNT.
+3. The group is not dst_group.
+4. Port0 or port1 of its entry is usable.
+
+The head costs every slot that passes tests 1 and 2, whatever tests 3 and 4
+give. A slot that holds dst_group or whose entry has no usable port is
+therefore fetched again like any costed slot. A costed slot remains a
+candidate until its new group is in place, so heads in close succession can
+have the same candidates.
 
 An adaptive head therefore has one Valiant candidate for each slot that
 passes, at most two and at most GROUP_COUNT - 2. It has fewer than two in
@@ -492,15 +497,17 @@ the following cases.
   after reset, after a swap and after a write to GROUP_COUNT or SWITCH_ID
   that made its group illegal. Heads routed in back-to-back cycles after a
   swap have no Valiant candidate.
-- A slot holds dst_group. The head does not cost such a slot, so the slot
-  keeps its group until an adaptive head for another group costs it or it
-  becomes stale. While an input routes adaptive heads for one group only, a
-  slot that has drawn that group keeps it, and every head has at most one
-  Valiant candidate, which the other slot draws afresh after each head.
-  With GROUP_COUNT 4 this is the normal state, and the candidate is either
-  of the two legal groups.
 - The entry of a slot's group has no usable port (valid bits clear, port
   masked, role off or port number not below NUM_PORTS).
+
+It also has fewer than two while a slot holds dst_group of the head. The
+head costs such a slot, so the slot is fetched again, but a draw avoids only
+G and the group of the other slot and can be dst_group again. While an input
+routes adaptive heads for one group only, a slot therefore holds that group
+from a fetch that drew it until it is fetched again after the next adaptive
+head. With GROUP_COUNT 4 the slots hold the two legal groups whenever the
+last fetch of each drew one of them, and heads routed then have both as
+candidates.
 
 At both places where a packet is adaptive, G is its source group, because
 an endpoint input checks src_group (section 6) and level 0 on a local input
