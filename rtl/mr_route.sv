@@ -243,6 +243,7 @@ module mr_route
   // --------------------------------------------------------------------------
   // Valiant candidates of the head
   // --------------------------------------------------------------------------
+  logic            [    SLOTS-1:0] slot_cost;
   logic            [    SLOTS-1:0] offer;
   logic            [    SLOTS-1:0] offer_usable;
   logic            [PORT_BITS-1:0] offer_port   [SLOTS];
@@ -252,11 +253,14 @@ module mr_route
   logic                            usable0;
   logic                            usable1;
 
+  // A slot holding the destination group is costed without being offered,
+  // so a run of heads to one group does not keep that group in the slot.
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
-      offer[k] = adaptive && slot_valid_q[k] && (slot_bank_q[k] == active_bank_q)
-                 && (slot_group_q[k] != head.dst_group) && (slot_group_q[k] != cfg.my_group)
-                 && (GCOUNT_BITS'(slot_group_q[k]) < cfg.group_count);
+      slot_cost[k] = adaptive && slot_valid_q[k] && (slot_bank_q[k] == active_bank_q)
+                     && (slot_group_q[k] != cfg.my_group)
+                     && (GCOUNT_BITS'(slot_group_q[k]) < cfg.group_count);
+      offer[k] = slot_cost[k] && (slot_group_q[k] != head.dst_group);
       offer_entry = slot_entry_q[k];
       usable0 = port_usable(offer_entry.valid0, offer_entry.port0, cfg.port_mask, cfg.roles);
       usable1 = port_usable(offer_entry.valid1, offer_entry.port1, cfg.port_mask, cfg.roles);
@@ -265,7 +269,7 @@ module mr_route
     end
   end
 
-  assign slot_taken = (rtreq.valid ? offer : '0);
+  assign slot_taken = (rtreq.valid ? slot_cost : '0);
 
   // --------------------------------------------------------------------------
   // Slot update

@@ -127,7 +127,6 @@ Every item below is open.
 | Tile wait bounds proved at TILE_DIM 2 only | The claim rule of the tile switch, the claimant wait SWITCH_WAIT and the lane bounds are proved at TILE_DIM 2 with 2-bit ages and only simulated at 4 and 8. The proof counts the claimant wait in starts of other packets, and its bound in cycles is checked by a_switch_wait in simulation (the Microarchitecture document, sections 3.7 and 10.3). |
 | One mutant waived | M24 would need the route pipeline and mr_ibuf in one proof (the Verification document, section 6). |
 | Unordered packets behind held ordered packets | Eight ordered packets held across a bank swap fill the window of their input VC, and later packets of that VC wait as long as out_ready holds the old output. top2-hold-window shows the wait (the Design Review, section 3, O3). |
-| One Valiant candidate while a slot holds the destination group | A prefetched Valiant slot that draws the destination group is never costed, so it keeps that group for as long as the input sends adaptive heads only to that group, and those heads get one Valiant candidate instead of two (the Interface Specification, section 5.7). The adaptive targets are met, but hot-spot traffic to one group loses half of its Valiant choices. Counting a slot as costed whenever an adaptive head sees it would refill it. |
 | Ordered packets are kept in order within one class and input VC | Ordered requests and ordered responses of one source and destination pair are not ordered against each other, nor are ordered packets of one flow that enter on two input VCs (the Interface Specification, section 10). Holding one class behind the other would make responses wait on request-class outputs, which the class split exists to prevent. An ordered flow takes the deterministic minimal route with fixed VC levels, so upstream switches hand it to one input VC. |
 | Order across a change of path beyond the core | Packets of one flow that arrive on different inputs after an upstream path change cannot be ordered by the core, so software or the endpoints must let the old path drain first (the Interface Specification, section 5.4, and the Design Review, section 3, O4). |
 | Hierarchical block ports | Verilator 5.052 copies some unpacked array ports of a hierarchical block at the wrong word offset without a warning, so mr_col_load stays flat and build.sh stops on the fault (the Implementation document, section 3.2). |
