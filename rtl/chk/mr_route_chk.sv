@@ -32,7 +32,12 @@ module mr_route_chk
     input logic                          head_adaptive,
     input logic [        GROUP_BITS-1:0] head_dst_group,
     input logic [VALIANT_CANDIDATES-1:0] slot_valid,
-    input logic [        GROUP_BITS-1:0] slot_group    [VALIANT_CANDIDATES]
+    input logic [        GROUP_BITS-1:0] slot_group    [VALIANT_CANDIDATES],
+    input logic                          slot_bank     [VALIANT_CANDIDATES],
+    input logic [VALIANT_CANDIDATES-1:0] slot_used,
+    input logic [       GCOUNT_BITS-1:0] group_count,
+    input logic                          fetch_valid,
+    input logic                          fetch_slot
 );
 
   default clocking cb @(posedge clk);
@@ -78,6 +83,28 @@ module mr_route_chk
   a_bank_swap :
   assert property (bank_idle |=> bank_active == $past(bank_request))
   else $error("idle port did not take the requested bank");
+
+  // --------------------------------------------------------------------------
+  // Valiant slots
+  // --------------------------------------------------------------------------
+  // A fetch that lands in the cycle of the head replaces the costed group, so
+  // the new group starts uncosted. The slots are checked as one mask, because
+  // in a generate loop the 5.052 release of Verilator mixes up their signals.
+  logic [VALIANT_CANDIDATES-1:0] dest_seen;
+  logic [VALIANT_CANDIDATES-1:0] must_cost;
+
+  always_comb begin
+    for (int k = 0; k < VALIANT_CANDIDATES; k++) begin
+      dest_seen[k] = in_valid && head_adaptive && slot_valid[k] && (slot_bank[k] == bank_active)
+                     && (slot_group[k] == head_dst_group) && (slot_group[k] != my_group)
+                     && (GCOUNT_BITS'(slot_group[k]) < group_count);
+      must_cost[k] = dest_seen[k] && !(fetch_valid && (fetch_slot == 1'(k)));
+    end
+  end
+
+  a_cost_destination :
+  assert property ((must_cost != '0) |=> ($past(must_cost) & ~slot_used) == '0)
+  else $error("slots %b holding the destination group were not costed", $past(must_cost));
 
   // --------------------------------------------------------------------------
   // Cover points
@@ -129,7 +156,12 @@ bind mr_route mr_route_chk #(
     .head_adaptive (adaptive),
     .head_dst_group(head.dst_group),
     .slot_valid    (slot_valid_q),
-    .slot_group    (slot_group_q)
+    .slot_group    (slot_group_q),
+    .slot_bank     (slot_bank_q),
+    .slot_used     (slot_used_q),
+    .group_count   (cfg.group_count),
+    .fetch_valid   (fetch_valid_q),
+    .fetch_slot    (fetch_slot_q)
 );
 
 bind mr_adapt mr_route_chk #(
@@ -154,7 +186,12 @@ bind mr_adapt mr_route_chk #(
     .head_adaptive (1'b0),
     .head_dst_group('0),
     .slot_valid    ('0),
-    .slot_group    ('{default: '0})
+    .slot_group    ('{default: '0}),
+    .slot_bank     ('{default: '0}),
+    .slot_used     ('0),
+    .group_count   ('0),
+    .fetch_valid   (1'b0),
+    .fetch_slot    (1'b0)
 );
 
 bind mr_vcsel mr_route_chk u_route_chk (
@@ -177,5 +214,10 @@ bind mr_vcsel mr_route_chk u_route_chk (
     .head_adaptive (1'b0),
     .head_dst_group('0),
     .slot_valid    ('0),
-    .slot_group    ('{default: '0})
+    .slot_group    ('{default: '0}),
+    .slot_bank     ('{default: '0}),
+    .slot_used     ('0),
+    .group_count   ('0),
+    .fetch_valid   (1'b0),
+    .fetch_slot    (1'b0)
 );
