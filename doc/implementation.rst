@@ -290,8 +290,7 @@ in ``scripts/pnr_report.sh`` and listed in the following table.
 Unit                                        Size                                                            Reason
 ==========================================  ==============================================================  ====================================================================================
 mr_vcsel, mr_adapt, mr_tx, mr_rx, mr_route  Whole, TILE_DIM 8                                               Fewer than 40,000 cells at full size
-mr_cong                                     Whole, TILE_DIM 4 (flow variant td4)                            Its full-size wires run across the whole core, whose floorplan make pnr does not
-                                                                                                            build (section 2.7.1)
+mr_cong                                     Whole, TILE_DIM 8                                               37,032 cells at full size, under 40,000 (section 2.7.1)
 mr_csr, mr_tile_slots                       Whole, TILE_DIM 2 (td2)                                         Grow with TILE_DIM past 40,000 cells
 mr_ibuf                                     By its 12 parts at full size                                    One port at every size, past 40,000 cells (section 2.8)
 mr_tile_switch                              mr_tile_rowbuf whole at TILE_DIM 8, mr_tile_xbar at TILE_DIM 2  83,852 cells at TILE_DIM 2. A row buffer has 19,927 cells at full size, the crossbar
@@ -492,7 +491,7 @@ mr_adapt              full  6,518   669.3       42.9 %  0         0    344.6    
 mr_tx                 full  4,809   609.3       45.5 %  0         0    146.4     44.8     281.7     24.6     13 min   2.0 GB   pass, rechecked
 mr_rx                 full  8,989   1,211.8     43.0 %  0         0    263.7     43.0     748.6     35.6     48 min   3.3 GB   pass, rechecked
 mr_route              full  13,953  3,917.4     31.0 %  0         0    334.0     22.4     786.2     30.9     31 min   7.0 GB   pass, rechecked
-mr_cong               td4                                                                                                      run in progress
+mr_cong               full                                                                                                     fail, no result
 mr_ibuf_room          full  1,674   206.2       40.7 %  0         0    160.0     84.5     533.1     74.1     6 min    2.6 GB   pass, rechecked
 mr_ibuf_dispatch      full  2,589   357.0       49.5 %  0         0    456.2     30.8     692.0     27.8     8 min    1.7 GB   pass, rechecked
 mr_ibuf_free          full  1,022   1,215.6     41.4 %  0         0    1,204.6   20.9     1,403.0   49.6     10 min   1.6 GB   pass, rechecked
@@ -515,8 +514,7 @@ mr_tile_rowbuf        full  20,320  2,894.6     42.1 %  0         0    487.6    
 mr_tile_xbar          td2   6,348   805.3       47.5 %  0         0    192.0     52.0     568.7     46.9     15 min   2.9 GB   pass, rechecked
 ====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  =======  =======  ==========================
 
-Twenty of the 26 units and parts pass, mr_cong is being laid out at
-TILE_DIM 4, and five fail (section 2.7). mr_tile_rowbuf, mr_col_alloc,
+Twenty of the 26 units and parts pass and six fail (section 2.7). mr_tile_rowbuf, mr_col_alloc,
 mr_col_buf, mr_ibuf_store, mr_tile_slots, mr_ibuf_window_pick (revision
 a41c0c7) and mr_ibuf_window_ctrl (revision f1661b2) were laid out on the
 RTL of this release with their settings of section 2.1. mr_tile_slots gave
@@ -701,13 +699,13 @@ mr_top itself then held 57,866 cells.
 --------------------
 
 The units that have no result or fail, so that make pnr fails, are listed in
-the following table with mr_cong, whose run at TILE_DIM 4 is in progress.
+the following table.
 
 ====================  ====  ================================================================================
 Unit                  Size  State
 ====================  ====  ================================================================================
-mr_cong               td4   Run in progress. The trial at TILE_DIM 4 routed clean (section 2.7.1)
-mr_col_out            full  Stopped by hand in detailed routing at 11.4 GB, not laid out again
+mr_cong               full  Detailed router out of memory in four runs, a miss with its best figure (section 2.7.1)
+mr_col_out            full  Stopped by hand in detailed routing at 11.4 GB on that revision (routed clean later, section 2.10)
 mr_ibuf_window_entry  full  Not laid out with its request choice budgets
 mr_ibuf_window_ctrl   full  Setup fails by 50.3 ps and hold by 34.8 ps at WC with the request choice budgets
 mr_ibuf_window_count  full  No result, in detailed routing when this release was taken
@@ -727,12 +725,16 @@ field and busy flags as flops of their own, 4,768 flops at full size. The
 change touches ``rtl/if/mr_cong_if.sv``, which is in the manifests of mr_tx
 and mr_adapt, and the recheck found the synthesis of both unchanged.
 
-make pnr takes mr_cong at TILE_DIM 4. Its full-size wires run across the
-whole core, whose floorplan make pnr does not build, so a standalone
-full-size layout says little about them. The trial at TILE_DIM 4 routed
-clean in 9 minutes at 1.9 GB, its detailed router staying between 1.1 and
-1.8 GB through the first pass. It was made with the hold buffer limit of
-20 %, before the 60 % of the settings, so make pnr lays the unit out again.
+make pnr takes mr_cong whole at full size, because it has fewer than 40,000
+cells there and the requirements allow a reduced size only past that. Its
+full-size wires run across the whole core, whose floorplan make pnr does not
+build, so a standalone full-size layout says little about them, but that
+does not allow a smaller size. After six full-size runs it stands as a miss
+with its best figure, 461.6 ps of setup and 40.8 ps of hold on the global
+routes of the sixth run. The trial at TILE_DIM 4 routed clean in 9 minutes
+at 1.9 GB, its detailed router staying between 1.1 and 1.8 GB through the
+first pass, and a run at TILE_DIM 4 with the settings of this release routed
+clean again (section 2.10). Neither stands for the full-size unit.
 The full-size runs met timing on the global routes wherever they reached
 them, but in each of the four that reached the detailed router its memory
 grew by 4 to 6 GB a minute from the start of the first pass. The growth
@@ -1129,6 +1131,43 @@ Unit SDC on the placement of that run   Hold met at both corners with 1,172 buff
 Unit SDC, first run                     1,155 hold buffers at 670 endpoints, no violation after global routing      Killed out of memory at 8.5 GB in detailed routing
 Unit SDC, second run, previous release  Passed at 9.4 GB, carried on from global routing in a second step           Laid out again on this release
 ======================================  ==========================================================================  ==================================================
+
+2.10 Layouts of the RTL with the slot costing
+---------------------------------------------
+
+The units listed below were laid out again, one or two at a time beside
+other work on the 8-core machine, with ``scripts/pnr.sh`` from the settings
+of section 2.1, on revisions dbe78ef (before the slot costing of mr_route)
+and 1781acc (mr_route, mr_rx and mr_csr). Their sources are unchanged in
+this release, as their manifests show. The figures are those printed by
+``scripts/pnr_report.sh``, with slacks in ps. The mr_cong row is the
+TILE_DIM 4 run with the hold buffer limit of 60 %, which does not stand for
+the full-size unit (section 2.7.1).
+
+================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  =======
+Unit              Size  Cells   Area (um2)  Util.   Unrouted  DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time    Memory
+================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  =======
+mr_vcsel          full  957     100.7       46.5 %  0         0    885.1     89.3     1,275.1   48.6     4 min   1.2 GB
+mr_adapt          full  6,518   669.3       42.9 %  0         0    344.6     32.0     825.4     38.9     16 min  2.5 GB
+mr_tx             full  4,809   609.3       45.5 %  0         0    146.4     44.8     281.7     24.6     13 min  2.0 GB
+mr_rx             full  8,989   1,211.8     43.0 %  0         0    263.7     43.0     748.6     35.6     14 min  3.6 GB
+mr_route          full  14,153  3,933.1     31.1 %  0         0    398.5     37.5     772.6     56.4     22 min  7.0 GB
+mr_ibuf_room      full  1,674   206.2       40.7 %  0         0    160.0     84.5     533.1     74.1     5 min   2.7 GB
+mr_ibuf_dispatch  full  2,589   357.0       49.5 %  0         0    456.2     30.8     692.0     27.8     6 min   1.7 GB
+mr_ibuf_free      full  1,022   1,215.6     41.4 %  0         0    1,204.6   20.9     1,403.0   49.6     5 min   1.7 GB
+mr_ibuf_route     full  4,699   2,756.3     41.1 %  0         0    262.4     35.4     590.2     62.8     11 min  2.9 GB
+mr_ibuf_order     full  3,156   430.9       42.9 %  0         0    579.0     49.4     738.2     31.1     7 min   1.8 GB
+mr_csr            td2   18,181  2,450.4     42.8 %  0         0    617.8     47.5     759.2     47.9     25 min  6.1 GB
+mr_col_load       full  6,988   792.1       27.3 %  0         0    126.9     62.4     829.0     78.9     13 min  3.2 GB
+mr_col_buf        full  18,753  2,633.5     41.5 %  0         0    312.4     51.5     444.4     63.5     28 min  6.0 GB
+mr_col_out        full  19,193  2,047.7     11.5 %  0         0    26.4      53.4     295.6     77.4     57 min  13.2 GB
+mr_tile_xbar      td2   6,348   805.3       47.5 %  0         0    192.0     52.0     568.7     46.9     15 min  2.5 GB
+mr_cong           td4   2,457   412.1       40.9 %  0         0    1,164.2   46.8     1,393.6   33.4     5 min   1.8 GB
+================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  =======
+
+mr_col_out routed clean for the first time, with its detailed router at
+13.2 GB, run with no other layout beside it. The other units of the list of
+section 2.5 were not laid out again on this RTL.
 
 3 Testbench build
 =================
