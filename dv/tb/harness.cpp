@@ -27,6 +27,10 @@ Harness::Harness(Dut* dut, uint64_t seed)
   seen_low_prev_.assign(P, false);
 }
 
+Harness::~Harness() {
+  if (trace_) fclose(trace_);
+}
+
 // ----------------------------------------------------------------------------
 // Clocking
 // ----------------------------------------------------------------------------
@@ -95,6 +99,7 @@ void Harness::step() {
   }
   if (!axi_manual) axi.sense(asen_, adrv_, rst_n);
   if (!rst_n) ++reset_cycles_;
+  if (trace_ && (trace_started_ || rst_n)) write_trace();
   for (auto& h : hooks) h();
   if (rst_n) log_service_step();
 
@@ -154,6 +159,55 @@ void Harness::reset(int cycles) {
   rst_n = true;
   reset_cycles_ = 0;
   last_progress = cycle;
+}
+
+// ----------------------------------------------------------------------------
+// Output trace
+// ----------------------------------------------------------------------------
+// One line per cycle: the valid, ready and reset outputs as bit masks by
+// port, then the payload of each valid only. A payload under a low valid may
+// come from a register without reset, so it is left out.
+bool Harness::trace_outputs(const char* path) {
+  trace_ = fopen(path, "w");
+  if (!trace_) return false;
+  setvbuf(trace_, nullptr, _IOFBF, 1 << 20);
+  return true;
+}
+
+void Harness::write_trace() {
+  trace_started_ = true;
+  uint64_t link_reset = 0, out_valid = 0, cr_valid = 0;
+  for (int p = 0; p < P; ++p) {
+    link_reset |= uint64_t(sen_[p].link_reset) << p;
+    out_valid |= uint64_t(sen_[p].out_valid) << p;
+    cr_valid |= uint64_t(sen_[p].cr_valid) << p;
+  }
+  const AxiSense& a = asen_;
+  fprintf(trace_,
+          "%llu link_reset=%llx out_valid=%llx out_cr_valid=%llx awready=%d wready=%d bvalid=%d "
+          "arready=%d rvalid=%d irq=%d",
+          (unsigned long long)cycle, (unsigned long long)link_reset, (unsigned long long)out_valid,
+          (unsigned long long)cr_valid, a.awready, a.wready, a.bvalid, a.arready, a.rvalid, a.irq);
+
+  // out_vc, out_head, out_tail, out_err, out_pool, then out_data
+  for (int p = 0; p < P; ++p) {
+    const PortSense& s = sen_[p];
+    if (!s.out_valid) continue;
+    fprintf(trace_, " out%d=%d%d%d%d%d:", p, s.out.vc, s.out.head, s.out.tail, s.out.err,
+            s.out.pool);
+    for (int w = kFlitWords - 1; w >= 0; --w) fprintf(trace_, "%08x", s.out.data[w]);
+  }
+
+  // out_cr_vc, out_cr_pool, out_cr_count, out_cr_cong
+  for (int p = 0; p < P; ++p) {
+    const PortSense& s = sen_[p];
+    if (s.cr_valid)
+      fprintf(trace_, " out_cr%d=%d%d%x%x", p, s.cr_vc, s.cr_pool, s.cr_count, s.cr_cong);
+  }
+
+  if (a.bvalid) fprintf(trace_, " bresp=%d", a.bresp);
+  if (a.rvalid) fprintf(trace_, " rresp=%d rdata=%08x", a.rresp, a.rdata);
+  fputc('\n', trace_);
 }
 
 // ----------------------------------------------------------------------------

@@ -4,6 +4,7 @@
 #pragma once
 
 #include <cstdint>
+#include <cstdio>
 #include <functional>
 #include <memory>
 #include <string>
@@ -21,6 +22,7 @@ namespace tb {
 class Harness {
  public:
   Harness(Dut* dut, uint64_t seed);
+  ~Harness();
 
   int ports() const { return P; }
   bool irq() const { return asen_.irq; }
@@ -43,6 +45,9 @@ class Harness {
   std::vector<Receiver> rx;
   bool rst_n = false;
   uint64_t cycle = 0;
+
+  // output trace from the first cycle after reset, for runs that must agree
+  bool trace_outputs(const char* path);
 
   // per-cycle hooks, run after the outputs of the cycle are seen
   std::vector<std::function<void()>> hooks;
@@ -108,6 +113,7 @@ class Harness {
   void note_log_lost(uint32_t lost);
   void take_log_entry(uint32_t data);
   void log_service_step();
+  void write_trace();
 
   enum class LogState { kIdle, kStatus, kTake };
   bool log_service_on_ = false;
@@ -126,6 +132,8 @@ class Harness {
   AxiSense asen_;
   std::vector<bool> seen_low_prev_;
   int reset_cycles_ = 0;
+  FILE* trace_ = nullptr;
+  bool trace_started_ = false;
 };
 
 }  // namespace tb

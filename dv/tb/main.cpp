@@ -23,8 +23,9 @@ int main(int argc, char** argv) {
   const char* test = plusarg(argc, argv, "test");
   const char* seed_arg = plusarg(argc, argv, "seed");
   const char* verbose = plusarg(argc, argv, "verbose");
+  const char* trace = plusarg(argc, argv, "out_trace");
   if (!test) {
-    fprintf(stdout, "usage: %s +test=NAME [+seed=N] [+verbose=1]\n", argv[0]);
+    fprintf(stdout, "usage: %s +test=NAME [+seed=N] [+verbose=1] [+out_trace=FILE]\n", argv[0]);
     list_tests();
     return 2;
   }
@@ -39,6 +40,10 @@ int main(int argc, char** argv) {
 
   auto t0 = std::chrono::steady_clock::now();
   Harness h(make_dut(argc, argv), seed);
+  if (trace && !h.trace_outputs(trace)) {
+    fprintf(stdout, "FAIL: cannot write %s\n", trace);
+    return 2;
+  }
   fprintf(stdout, "test %s seed %llu, %d ports\n", test, (unsigned long long)seed, h.P);
   fn(h);
   double secs =
