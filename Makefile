@@ -86,7 +86,7 @@ pnr:
 	scripts/pnr_top.sh || status=1; \
 	exit $$status
 
-# mr_top at TILE_DIM 2: synthesis, reset from X in Icarus, smoke on the netlist
+# mr_top at TILE_DIM 2: synthesis, reset from two random states, smoke on the netlist
 pnr-top:
 	@scripts/pnr_top.sh
 
