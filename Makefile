@@ -47,7 +47,7 @@ export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_f
 endif
 
 .PHONY: lint elab test test-full coverage model formal synth pnr pnr-top ci clean perf-latency \
-        perf-uniform perf-hotspot perf-adaptive perf-hotspot-late
+        perf-uniform perf-hotspot perf-adaptive perf-hotspot-late perf-hotspot-cap
 
 # ----------------------------------------------------------------------------
 # Checks
@@ -151,3 +151,7 @@ perf-latency perf-uniform perf-hotspot perf-adaptive:
 # same hot spot, last input held back for 5,000 cycles
 perf-hotspot-late:
 	@bash dv/tb/run.sh 8 hotspot-late 1
+
+# same hot spot with GNT_CAP at 128
+perf-hotspot-cap:
+	@bash dv/tb/run.sh 8 hotspot-cap 1

@@ -97,10 +97,13 @@ void test_perf_uniform(Harness& h) {
 // ----------------------------------------------------------------------------
 // Hot spot: every other input sends 9-flit packets to one output
 // ----------------------------------------------------------------------------
-void test_perf_hotspot(Harness& h) {
+static void run_hotspot(Harness& h, const char* name, uint32_t cap, uint64_t bound) {
   config_flat(h);
   h.start();
   int P = h.P;
+  if (cap) h.write_ok(reg::kGntCap, cap);
+  uint32_t in_force = h.read_ok(reg::kGntCap) & 0x3ff;
+  if (cap && in_force != cap) error("GNT_CAP reads back %u after a write of %u", in_force, cap);
   int hot = 0;
   const uint64_t warmup = 3000, window = 20000;
   struct Wait {
@@ -167,14 +170,25 @@ void test_perf_hotspot(Harness& h) {
     }
   }
   double mean = count ? double(sum) / double(count) : 0.0;
-  fprintf(stdout, "perf-hotspot: %d to 1, 9-flit packets, longest head wait %llu cycles "
-          "(input %d), mean %.1f over %llu packets, %d heads still waiting, target 640\n",
-          P - 1, (unsigned long long)worst, worst_in, mean, (unsigned long long)count, still);
+  fprintf(stdout, "%s: %d to 1, 9-flit packets, GNT_CAP %u, longest head wait %llu cycles "
+          "(input %d), mean %.1f over %llu packets, %d heads still waiting, bound %llu\n",
+          name, P - 1, in_force, (unsigned long long)worst, worst_in, mean,
+          (unsigned long long)count, still, (unsigned long long)bound);
   if (count == 0) error("no packet measured");
-  if (worst > 640) error("longest head wait %llu cycles above the target of 640",
-                         (unsigned long long)worst);
+  if (worst > bound) error("longest head wait %llu cycles above the bound of %llu",
+                           (unsigned long long)worst, (unsigned long long)bound);
   h.watchdog = 100000;
   h.finish();
+}
+
+void test_perf_hotspot(Harness& h) { run_hotspot(h, "perf-hotspot", 0, 640); }
+
+// Hot spot with GNT_CAP at 128, held to 9 (S - 1) + c + 28 cycles for S
+// senders, 714 at full size. The 640-cycle target does not apply above 54.
+void test_hotspot_cap(Harness& h) {
+  const uint32_t cap = 128;
+  const uint64_t senders = uint64_t(h.P - 1);
+  run_hotspot(h, "hotspot-cap", cap, uint64_t(kMaxPktFlits) * (senders - 1) + cap + 28);
 }
 
 // ----------------------------------------------------------------------------

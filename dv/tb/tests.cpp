@@ -35,6 +35,7 @@ void test_perf_uniform(Harness& h);
 void test_perf_hotspot(Harness& h);
 void test_perf_adaptive(Harness& h);
 void test_hotspot_late(Harness& h);
+void test_hotspot_cap(Harness& h);
 void test_regs_adapt(Harness& h);
 void test_valiant_draw(Harness& h);
 void test_adaptive_idle(Harness& h);
@@ -124,6 +125,7 @@ const Entry kTests[] = {
     {"perf-hotspot", test_perf_hotspot},
     {"perf-adaptive", test_perf_adaptive},
     {"hotspot-late", test_hotspot_late},
+    {"hotspot-cap", test_hotspot_cap},
     {"regs-adapt", test_regs_adapt},
     {"valiant-draw", test_valiant_draw},
     {"adaptive-idle", test_adaptive_idle},
