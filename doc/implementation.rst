@@ -127,17 +127,18 @@ mr_cong         8b3d4de   37,032   3,101.9     1,142   0       445.4    100.2   
 
 Every unit has positive setup and hold slack at WC on the RTL of its row.
 The RTL of mr_adapt, mr_tile_slot and mr_tile_slots is that of this release.
-The files of mr_route and mr_vcsel have not changed, and their layout
-synthesis on this release is identical to that of their layouts (section
-2.5). mr_ibuf and mr_tile_switch were split into modules since, with no
-change of function (sections 2.5 and 2.8). mr_rx (first-cycle credit
+The files of mr_vcsel have not changed, and its layout synthesis on this
+release is identical to that of its layout (section 2.5). mr_route gained
+the Valiant slot costing after its row, and its layout on that RTL is given
+in section 2.10. mr_ibuf and mr_tile_switch were split into modules since,
+with no change of function (sections 2.5 and 2.8). mr_rx (first-cycle credit
 advertisement and intake event slots), mr_csr and mr_tx (event slots),
 mr_col (signed headroom compare) and mr_cong (metric row buses) changed
-after their rows and were not synthesized again. The mr_rx row, whose revision was
-not kept, was taken after its intake was made to follow link_up in the same
-cycle (revision 11b3fa3, the Design Review, section 7), and on that netlist
-the worst paths from link_up and in_valid have 631.2 and
-687.8 ps.
+after their rows and were not synthesized again. The mr_rx row, whose
+revision was not kept, was taken after its intake was made to follow link_up
+in the same cycle (revision 11b3fa3, the Design Review, section 7), and on
+that netlist the worst paths from link_up and in_valid have 631.2 and 687.8
+ps.
 
 The worst path of mr_ibuf, into the age of an entry whose count falls to
 zero, is false, because such an entry is pending and never takes a new
@@ -421,32 +422,46 @@ out_vc, out_head, out_tail, out_err and out_pool) come from a register
 without reset and are not checked.
 
 ``make pnr-top`` (``scripts/pnr_top.sh``) synthesizes mr_top at TILE_DIM 2
-with the ASAP7 cells and the register file macros (section 2.6) and runs
-two tests on the netlist:
+with the ASAP7 cells and the register file macros and runs the C++
+testbench of the Verification document on the netlist. Its steps are listed
+in the following table, and ``scripts/pnr_top.sh STEP...`` runs the steps
+given.
 
-- gate: ``syn/tb_pnr_top.sv`` in Icarus Verilog with the cell models and
-  ``syn/models``, every flop and RAM word starting at X. With rst_n high the
-  outputs must be unknown, because the core gates out_valid, link_reset and
-  the AXI4-Lite responses with rst_n. After 8 cycles of reset, out_valid,
-  out_cr_valid, link_reset, every AXI4-Lite valid and ready and irq must be
-  known in every cycle. The testbench reads ID and BUILD, programs the
-  endpoint table in bank 1 and swaps to it, brings every link up, sends a
-  3-flit packet from every input to every output, checks that each arrives
-  once and intact, and reads CNT_PKTS_OUT of every port.
-- smoke: top2-smoke, seed 1, of the C++ testbench built on the netlist in
-  blocks by ``NETLIST=build/pnr/results/asap7/mr_top/td2/1_2_yosys.v bash
-  dv/tb/build.sh 2`` (section 2.6).
+=====  ==========================================================================
+Step   Action
+=====  ==========================================================================
+synth  Synthesis into ``build/pnr/results/asap7/mr_top/td2/1_2_yosys.v``
+       (section 2.6)
+reset  Netlist model built with ``NETLIST=FILE bash dv/tb/build.sh 2``, then
+       top2-smoke, seed 1, run twice with every flop and RAM word started
+       from random values of Verilator seeds 1 and 2
+       (``+verilator+rand+reset+2 +verilator+seed+N``). Both runs must pass
+       and write the same output trace
+smoke  top2-smoke, seed 1, on the same model
+=====  ==========================================================================
 
-A cell that is a module instance costs either simulator far more memory
-than its gates, so the smoke build has Yosys flatten every cell into the
-function of its Liberty view. On the mr_tile_switch netlist at TILE_DIM 2
-(83,852 cells) Verilator needed 2.0 GB, 138 s and 126 MB of C++ with the
-cells as modules, 1.2 GB and 51 MB with the cells as gates, and 0.73 GB,
-33 s and 21 MB with Liberty functions (flattening 19 s and 1.0 GB in
-Yosys), and the Icarus compile 835 MB and 460 MB. In a trial outside the
-repository the gates and UDPs of the models gave the same outputs as the
-models, X included, over 400 random cycles in Icarus. Verilator treats every
-value as 0 or 1, so X handling does not reach the smoke test.
+The harness writes the trace with ``+out_trace=FILE``, one line for every
+cycle from the first cycle after reset ends. A line holds link_reset,
+out_valid and out_cr_valid of every port, the AXI4-Lite valid and ready
+outputs and irq, followed by the payload of each output whose valid is high
+(out_vc, out_head, out_tail, out_err, out_pool, out_data, the out_cr fields,
+bresp, rresp and rdata). A payload under a low valid may come from a
+register without reset, so it is left out. The step names the first cycle
+and output at which the two traces part.
+
+The reset step stands in for a start from X, which Verilator does not model.
+A flop without reset that reaches an output shows up only when its two
+start values differ and the stimulus of top2-smoke carries the difference
+out, and a one-bit flop starts equal in both runs half of the time. The
+step therefore samples the start state and proves nothing for every state.
+The mr_tx test above keeps the start from X.
+
+A cell that is a module instance costs Verilator far more memory than its
+gates, so the netlist build has Yosys flatten every cell into the function
+of its Liberty view. On the mr_tile_switch netlist at TILE_DIM 2 (83,852
+cells) Verilator needed 2.0 GB, 138 s and 126 MB of C++ with the cells as
+modules, 1.2 GB and 51 MB with the cells as gates, and 0.73 GB, 33 s and
+21 MB with Liberty functions (flattening 19 s and 1.0 GB in Yosys).
 
 2.4 Commands
 ------------
@@ -463,16 +478,16 @@ Command                                    Action
 ``scripts/pnr.sh --manifest UNIT...``      Source manifest of a result laid out without one
 ``scripts/pnr.sh --recheck UNIT...``       Synthesis of each unit whose RTL changed, compared with that of its result, and a new manifest
                                            when they are identical
-``make pnr-top``                           mr_top synthesis at TILE_DIM 2 and both netlist tests
-``scripts/pnr_top.sh synth|gate|smoke``    One or more steps of ``make pnr-top``
+``make pnr-top``                           mr_top synthesis at TILE_DIM 2, the reset check and top2-smoke on the netlist
+``scripts/pnr_top.sh synth|reset|smoke``   One or more steps of ``make pnr-top``
 ``scripts/pnr_gate.sh [UNIT]``             Gate test of a routed unit, mr_tx by default
 =========================================  =====================================================================================================
 
 2.5 Results
 -----------
 
-The results stand for the RTL and flow files of this release (revision
-53769cb, which the later revisions leave unchanged). Each unit was laid out
+The results stand for the RTL and flow files of revision 53769cb, which
+the later revisions leave unchanged except for mr_route (section 2.10). Each unit was laid out
 with ``PNR_CORES=3 scripts/pnr.sh UNIT`` (two threads for some smaller
 units) in a copy of the repository of this release or the one before,
 beside up to three other layouts, simulations and a CI run on the shared
@@ -514,7 +529,8 @@ mr_tile_rowbuf        full  20,320  2,894.6     42.1 %  0         0    487.6    
 mr_tile_xbar          td2   6,348   805.3       47.5 %  0         0    192.0     52.0     568.7     46.9     15 min   2.9 GB   pass, rechecked
 ====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  =======  =======  ==========================
 
-Twenty of the 26 units and parts pass and six fail (section 2.7). mr_tile_rowbuf, mr_col_alloc,
+Twenty of the 26 units and parts passed in these runs. mr_col_out routed
+clean later (section 2.10), and the five of section 2.7 fail. mr_tile_rowbuf, mr_col_alloc,
 mr_col_buf, mr_ibuf_store, mr_tile_slots, mr_ibuf_window_pick (revision
 a41c0c7) and mr_ibuf_window_ctrl (revision f1661b2) were laid out on the
 RTL of this release with their settings of section 2.1. mr_tile_slots gave
@@ -617,9 +633,8 @@ TILE_DIM 2). ABC runs its area script, because the netlist is never timed.
 ``syn/pnr/mr_top_dff.v`` (DFF_MAP_FILE) gives every flop with a synchronous
 reset its reset gate as a library cell in front of its D pin (AND2 for a
 reset to 0, OR2 with an inverter for a reset to 1), so ABC cannot fold the
-reset into the next-state logic, where a flop whose next state depends on
-itself can keep X through reset in a four-state simulation. The netlist is
-not laid out, so the extra gates cost nothing there.
+reset into the next-state logic, as it did in an earlier run (below). The
+netlist is not laid out, so the extra gates cost nothing there.
 
 A flat Verilator build of the netlist would need over 25 GB (about 23 KB per
 cell with the cell models), so ``dv/tb/build.sh`` builds it in blocks and no
@@ -636,64 +651,51 @@ then misses it. The largest blocks are the four mr_ibuf (about 107,000
 cells), the four tile slot blocks (about 46,000) and the 16 row buffers
 (about 21,200).
 
-``scripts/pnr_top.sh`` stops at the first step that fails, also when a
-tool, the netlist, the cell models or the cell count is missing, and
-measures every step with ``/usr/bin/time -v`` into ``build/pnr/top_td2``.
-The smoke build caps every process at 12 GB of address space and builds
-three blocks at a time, 6.8 GB in all when the mr_ibuf blocks meet in Yosys,
-and deletes the precompiled headers and objects of a block once its library
-is made (8 GB on disk). The gate simulation and the smoke run are each
+``scripts/pnr_top.sh`` fails a step when a tool, the netlist, the cell
+models, the model or the cell count is missing, and measures every step with
+``/usr/bin/time -v`` into ``build/pnr/top_td2``. A failed synthesis ends the
+run, while a failed reset step still lets the smoke step run. The netlist
+model is built once for both tests with every process capped at 12 GB of
+address space, and the precompiled headers and objects of a block are
+deleted once its library is made (8 GB on disk). Each run of the model is
 stopped after an hour.
 
-``make pnr-top`` was run as one command on revision b38c045, whose RTL is
-that of the previous release (without the signed headroom compare and the
-metric row buses), beside three to four layouts at a load average of 10 to
-14. It failed at its second step. top2-smoke was then run alone with
-``scripts/pnr_top.sh smoke``, and ``scripts/pnr_top.sh gate`` once more
-with 15 GB free. The gate test has not been run on that RTL or on the RTL of
-this release, and ``make pnr-top`` needs more than 15.5 GB free for it, so
-it must not run beside layouts. The steps are listed in the following table.
+``make pnr-top`` passed as one command on revision 028da69, whose RTL is
+that of this release without the Valiant slot costing of mr_route (the
+Interface Specification, section 5.7). It has not been run on the RTL with
+the slot costing. The steps of that run are listed in the following table.
 
-===========================  ========================================
-Step                         Result
-===========================  ========================================
-Synthesis                    1,497,025 cells, 183,406 flops, 39 min,
-                             4.3 GB
-Gate test, Icarus compile    Stopped by the out-of-memory killer at
-                             10.1 GB after 47 s, and alone at 15.5 GB
-                             after 2 min 28 s
-Gate test, simulation        Not run
-Netlist split and 53 blocks  31 min, largest process 2.6 GB (Yosys
-                             on an mr_ibuf block)
-Verilation of the top        54 s, 1.0 GB
-Compile and link of the top  62 s, 0.5 GB
-Whole smoke build            33 min, 63 min of CPU time, 6.8 GB
-top2-smoke, seed 1           Passed, 16 packets delivered, 1,526
-                             cycles in 6.8 s
-===========================  ========================================
+=====================================  ==================================================
+Step                                   Result
+=====================================  ==================================================
+Synthesis                              1,496,403 cells, 32 min, largest process 4.3 GB
+Netlist model build                    30.7 min, largest process 2.6 GB
+Reset, random start states 1 and 2     Both runs of top2-smoke passed, and the traces are
+                                       equal in every one of 1,518 cycles
+Smoke                                  top2-smoke, seed 1, passed
+=====================================  ==================================================
+
+A copy of the RTL with one flop left without reset, made only to test this
+step and taken through the same command, gave two traces that parted in
+cycle 1,172.
 
 The earlier runs of the netlist tests are listed in the following table.
-Revision 3098c57 differs from b38c045 in the event slots of mr_rx and mr_tx,
-the advertisement cycle of mr_rx_credit and the split of the tile switch
-and the request window.
 
-===================================================  ========================================================================================================================================  ===================================================================
-Run                                                  Best figure                                                                                                                               End
-===================================================  ========================================================================================================================================  ===================================================================
-Flat synthesis, before the window was rebuilt        Slang read the design in about 4 min and 0.8 GB                                                                                           Killed out of memory at 7.95 GB after 34 min, in technology mapping
-Hierarchical synthesis without the flop map          1,269,445 cells, 183,398 flops, 160 macros, 51 min, 3.7 GB                                                                                Gate test failed from cycle 156 (below)
-``scripts/pnr_top.sh synth gate`` with the flop map  Passed: 1,467,019 cells, 27 min, 4.2 GB. 16 packets in 202 cycles, 2 min 29 s, 5.3 GB                                                     Previous release, machine nearly idle
-All three steps alone, revision 3098c57              Passed: synthesis 46 min, 4.2 GB. Gate test 334 s, 5.3 GB. Smoke build 54 min with ``BUILD_JOBS=1``, 2.1 GB, top2-smoke in 1,538 cycles   Last pass of the gate test
-Hierarchical Verilator build of the whole netlist    9.7 GB (cells as modules) and 10.1 GB (cells as gates) after one minute                                                                   Stopped in its first pass
-Stand-ins before the window was rebuilt              ``syn/tb_pnr_top.sv`` passed in Verilator on the RTL, top2-smoke in 1,538 cycles on a netlist before technology mapping (74 min, 3.2 GB)  Replaced by the netlist
-===================================================  ========================================================================================================================================  ===================================================================
-
-The gate test failed on the first netlist because ABC had folded the reset
-of epoch_q of the port 3 credit allocator into its toggle, so that its D
-input in reset was NOT epoch AND epoch, 0 for either start value but X in a
-four-state simulation. That run compiled with the cells as gates (8.2 GB),
-after the compile with the cell models passed 12.3 GB beside two layouts.
-mr_top itself then held 57,866 cells.
+=================================================  ============================================================================================================  =====================================================================
+Run                                                Best figure                                                                                                   End
+=================================================  ============================================================================================================  =====================================================================
+Flat synthesis, before the window was rebuilt      Slang read the design in about 4 min and 0.8 GB                                                               Killed out of memory at 7.95 GB after 34 min, in technology mapping
+Stand-ins before the window was rebuilt            The gate testbench passed in Verilator on the RTL, top2-smoke in 1,538 cycles on a netlist                     Replaced by the netlist
+                                                   before technology mapping (74 min, 3.2 GB)
+Hierarchical synthesis without the flop map        1,269,445 cells, 183,398 flops, 160 macros, 51 min, 3.7 GB. The four-state gate test in Icarus failed from    Flop map added (DFF_MAP_FILE)
+                                                   cycle 156, because ABC had folded the reset of epoch_q of the port 3 credit allocator into its toggle
+Synthesis and gate test with the flop map          Passed: 1,467,019 cells, 27 min, 4.2 GB. 16 packets in 202 cycles, 2 min 29 s, 5.3 GB                         Previous release, machine nearly idle
+All three steps alone, revision 3098c57            Passed: synthesis 46 min, 4.2 GB. Gate test 334 s, 5.3 GB. Smoke build 54 min with ``BUILD_JOBS=1``, 2.1 GB,  Last pass of the four-state gate test of mr_top
+                                                   top2-smoke in 1,538 cycles
+Hierarchical Verilator build of the whole netlist  9.7 GB (cells as modules) and 10.1 GB (cells as gates) after one minute                                        Stopped in its first pass
+One command, revision b38c045                      Synthesis 1,497,025 cells, 39 min, 4.3 GB. top2-smoke passed on the netlist in 1,526 cycles. The Icarus      Gate step replaced by the reset step in Verilator
+                                                   compile of the gate test was stopped out of memory at 10.1 GB beside layouts and at 15.5 GB alone
+=================================================  ============================================================================================================  =====================================================================
 
 2.7 Units not routed
 --------------------
@@ -705,7 +707,6 @@ the following table.
 Unit                  Size  State
 ====================  ====  ================================================================================
 mr_cong               full  Detailed router out of memory in four runs, a miss with its best figure (section 2.7.1)
-mr_col_out            full  Stopped by hand in detailed routing at 11.4 GB on that revision (routed clean later, section 2.10)
 mr_ibuf_window_entry  full  Not laid out with its request choice budgets
 mr_ibuf_window_ctrl   full  Setup fails by 50.3 ps and hold by 34.8 ps at WC with the request choice budgets
 mr_ibuf_window_count  full  No result, in detailed routing when this release was taken
@@ -823,22 +824,20 @@ would move it by one cycle against the credit protocol, so the RTL was not
 changed. Choosing the reserve compare of every VC before the VC arbiter would
 take that compare off the path, and has not been tried.
 
-mr_col_out was stopped by hand, for lack of time, at 90 % of its first
-detailed pass after 11 minutes, with 8,218 violations and 11.4 GB (1.2 GB
-after track assignment). Its 4,998 ports took 5,668 positions on a 137.6 um
-die, hold repair inserted 73 buffers at 248 endpoints, and after global
-routing it had 13.2 ps of setup slack at pop[6] and no hold violation.
-mr_col_alloc and mr_col_buf, with about as many cells at 40 %, peaked at 5.4
-and 6.2 GB. The earlier runs are listed in the following table, with setup
-slack at WC.
+mr_col_out routed clean with its detailed router at 13.2 GB (section 2.10),
+while mr_col_alloc and mr_col_buf, with about as many cells at 40 %, peaked
+at 5.4 and 6.2 GB. The earlier runs are listed in the following table, with
+setup slack at WC.
 
-============  ======================================  ==============================================  =========================================================
-Run           Settings                                Best figure                                     End
-============  ======================================  ==============================================  =========================================================
-mr_col whole  TILE_DIM 2, revision 14d4ccf            -226.1 ps on charge_pool after global routing   Detailed router ended by signal 9 at 11.1 GB
-mr_col_alloc  RTL before the signed headroom compare  Passed, 33.1 ps                                 Signed compare (the Interface Specification, section 7.2)
-mr_col_alloc  Shared SDC alone                        Passed, 15,261 cells, 170.8 ps, 80 min, 5.3 GB  Fails the split budget by 299.8 ps, this SDC by 244.8 ps
-============  ======================================  ==============================================  =========================================================
+============  ======================================  =============================================================  =========================================================
+Run           Settings                                Best figure                                                    End
+============  ======================================  =============================================================  =========================================================
+mr_col whole  TILE_DIM 2, revision 14d4ccf            -226.1 ps on charge_pool after global routing                  Detailed router ended by signal 9 at 11.1 GB
+mr_col_alloc  RTL before the signed headroom compare  Passed, 33.1 ps                                                Signed compare (the Interface Specification, section 7.2)
+mr_col_alloc  Shared SDC alone                        Passed, 15,261 cells, 170.8 ps, 80 min, 5.3 GB                 Fails the split budget by 299.8 ps, this SDC by 244.8 ps
+mr_col_out    Settings of section 2.1                 5,668 pin positions on a 137.6 um die, 73 hold buffers, 13.2   Stopped by hand at 90 % of the first detailed pass, with
+                                                      ps at pop[6] after global routing                              8,218 violations at 11.4 GB
+============  ======================================  =============================================================  =========================================================
 
 In the whole mr_col, outputs were timed against the ideal clock, so the
 360.8 ps at which the tree reached charge_valid_q were charged to the
@@ -1167,7 +1166,10 @@ mr_cong           td4   2,457   412.1       40.9 %  0         0    1,164.2   46.
 
 mr_col_out routed clean for the first time, with its detailed router at
 13.2 GB, run with no other layout beside it. The other units of the list of
-section 2.5 were not laid out again on this RTL.
+section 2.5 were not laid out again on this RTL. With these runs, 21 of the
+26 units and parts of make pnr are routed clean on the RTL of this release,
+and make pnr fails on mr_cong and four parts of the request window (section
+2.7).
 
 3 Testbench build
 =================
