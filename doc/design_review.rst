@@ -659,8 +659,11 @@ state what the RTL does.
        holds for GNT_CAP up to 54 and that each flit of cap above it can add
        about one cycle to the longest head wait, and the GNT_CAP row of
        section 7.2 points to it.
-     - No test covers it yet. make perf-hotspot runs at the reset value
-       only.
+     - top2-hotspot-cap, in CI, writes GNT_CAP to 128 at TILE_DIM 2 and
+       checks the longest head wait against 9 (S - 1) + 128 + 28 cycles for
+       S senders (174 with 3 senders). It passed at seed 1 with 27 cycles.
+       top4-hotspot-cap (make test-full) and make perf-hotspot-cap run the
+       same check at TILE_DIM 4 and 8 and have not been run.
    * - C3
      - An input has open packets on all eight VCs, each with only its head
        stored, when link_up is first seen low in cycle T. Truncations are
