@@ -64,7 +64,11 @@ two ordered packets with the same source, destination and class that enter
 on one input VC (one input port and one in_vc), the older must leave first.
 Ordered packets of one flow that enter on different input VCs or different
 inputs are not compared, because the Interface Specification, section 10,
-leaves their order free. CNT_NONMIN of an input must be at least the number
+leaves their order free. Holding ordered requests and responses of one pair
+behind each other would make responses wait on request-class outputs, which
+the class split exists to prevent. An ordered flow takes the deterministic
+minimal route with fixed VC levels, so upstream switches hand it to one
+input VC. CNT_NONMIN of an input must be at least the number
 of its packets that left on a Valiant route and at most that number plus its
 packets not delivered that had a Valiant route, and CNT_REVISED likewise for
 Valiant routes taken at the first local hop.
@@ -363,7 +367,7 @@ Coverage              coverage                            5400 s  the five unit
                                                                   entries
 Lint and elaboration  lint, elab                          3600 s
 Reference model       tb-model                            300 s
-TILE_DIM 2            58 top-level tests                  600 s   build-td2
+TILE_DIM 2            59 top-level tests                  600 s   build-td2
                                                                   (needs)
 TILE_DIM 2, adaptive  20 adaptive routing and             600 s   build-td2
                       congestion tests                            (needs)
@@ -372,9 +376,9 @@ port                  credit-edge, event-burst and                (needs)
                       gnt-cap-range
 ====================  ==================================  ======  ===============
 
-The 100 entries lint and elaborate the design (section 8), run the five unit
+The 101 entries lint and elaborate the design (section 8), run the five unit
 testbenches and the reference model self-test, and build the top-level
-testbench at TILE_DIM 2 for its 88 tests. These are directed and random, with
+testbench at TILE_DIM 2 for its 89 tests. These are directed and random, with
 errors, backpressure and resets under traffic, and include seed variants of
 random, in-down, out-down, credit-cross, credit-shared and window-mix. The
 request window is stressed by top2-hold-window, top2-window-target,
@@ -407,6 +411,8 @@ top4-directed      2400 s  build-td4 (needs)   Directed test, seed 1
 top4-smoke         900 s   build-td4 (needs)   Smoke test, seed 1
 top4-random        1800 s  build-td4 (needs)   Random test, seed 1
 top4-hotspot-late  1800 s  build-td4 (needs)   Late hot spot, seed 1
+top4-hotspot-cap   1800 s  build-td4 (needs)   Hot spot with GNT_CAP at 128,
+                                               seed 1
 =================  ======  ==================  ==============================
 
 The directed test sends every phase and level from every input to every
@@ -532,6 +538,7 @@ top4-directed      9 min of wall time           The ``.ci/run`` on the earlier
 top4-smoke,        Not recorded
 top4-random,
 top4-hotspot-late
+top4-hotspot-cap   Not run
 =================  ===========================  =================================
 
 The following figures are an estimate from the CPU times above, made
@@ -821,7 +828,8 @@ Target: uniform random        make perf-uniform,        Accepted throughput belo
 throughput at least 90 %      top2-perf-uniform
 Target: 63-to-1 hot spot      make perf-hotspot, make   Longest head wait above 640 cycles, or
 head wait at most 640 cycles  perf-hotspot-late,        above 9 per sender plus GNT_CAP plus 28
-                              top2-hotspot-late         at the reduced sizes
+                              top2-hotspot-late,        at the reduced sizes and with GNT_CAP
+                              top2-hotspot-cap          at 128
 Target: 80 % nonminimal       make perf-adaptive,       Fewer than 80 % nonminimal, or more than
 within 100 cycles at zero     top2-adaptive-zero,       2 % nonminimal when idle
 credits, at most 2 % when     top2-adaptive-idle
@@ -886,6 +894,13 @@ The following limits remain.
     DROP_DOWN and EPOCH_DISCARD as outcomes after the port is up again.
   - While a test marks a bank swap as near, every head may be routed by
     either bank.
+
+- The first case of the Interface Specification, section 6, may not hold
+  for a packet with several stored flits that is granted just before T. Its
+  head is offered by T, but its last stored flit can still be unread when
+  the truncation is carried out, and the rule ahead of the two cases then
+  makes that flit the tail. This possible gap was found by reading the
+  section only, and no test covers the case.
 
 The new entries were run with ``dv/tb/run.sh 2 TEST SEED`` for seeds 1 to
 3, and all passed. ``make test`` with TEST_FILTER ``^top2-`` and JOBS 3
@@ -1881,6 +1896,25 @@ the tile switch and the output arbiter, the first head of the late input was
 granted in its turn, then lost the output arbiter to 8 packets granted after
 it and waited 257 cycles behind 28 heads.
 
+``make perf-hotspot-cap`` runs the hot spot of ``make perf-hotspot`` with
+GNT_CAP written to 128 and read back. The 640-cycle target holds only up to
+a GNT_CAP of 54 (the Interface Specification, section 11), so every head
+must leave within 9 (S - 1) + 128 + 28 cycles for S senders, which is 714
+cycles at full size. The results with seed 1 are listed in the following
+table, in cycles.
+
+=========================  =======  =====  =================  =======
+Run                        Senders  Bound  Longest head wait  Result
+=========================  =======  =====  =================  =======
+top2-hotspot-cap (CI)      3        174    27                 pass
+top4-hotspot-cap           15       282                       not run
+``make perf-hotspot-cap``  63       714                       not run
+=========================  =======  =====  =================  =======
+
+At TILE_DIM 2 the longest wait is 27 cycles at a GNT_CAP of 54 and of 128,
+so only the larger sizes can show the growth of review finding C2 (the
+Design Review, section 8).
+
 4 Unit budgets and rates
 ========================
 
@@ -2152,19 +2186,27 @@ overflow events of mr_tx.
    scripts/mutants_draw.sh 25 mr_rx_event:1 'mr_rx_credit:2:advertised' \
      'mr_tx:2:over|same_pool'
 
-of the Microarchitecture document. M01, M03, M44, M53 and M56 moved with
-their lines to ``rtl/mr_ibuf_window_ctrl.sv`` when the request window was
+M62 and M63 were drawn with seed 31 by the command below, on the slot
+costing lines of mr_route (the Interface Specification, section 5.7).
+
+::
+
+   scripts/mutants_draw.sh 31 'mr_route:2:slot_cost'
+
+M01, M03, M44, M53 and M56 moved with their lines to ``rtl/mr_ibuf_window_ctrl.sv`` when the request window was
 split for layout (the Implementation document, section 2.8), and each was
 run again there with ``scripts/mutant_run.sh`` and killed by unit-ibuf.
 
 6.3 Outcomes
 ------------
 
-In the ``.ci/run`` of this release the whole table of 41 rows gave 38
-killed, 2 proved equivalent (M12 and M34) and 1 waived (M24) in 684 s, and
-no row took longer than 317 s. In the run before the window was rebuilt the
-42 rows gave 39 killed, 2 proved equivalent and 1 waived in 2,990 s. The
-rows of the third draw (M45 to M56) were not in the table at that run.
+In the ``.ci/run`` of section 9 (revision 86aba21) the table of 56 rows gave
+53 killed, 2 proved equivalent (M12 and M34) and 1 waived (M24). An earlier
+run of the table of 41 rows gave 38 killed, 2 proved equivalent and 1 waived
+in 684 s, with no row longer than 317 s. In the run before the window was
+rebuilt the 42 rows gave 39 killed, 2 proved equivalent and 1 waived in
+2,990 s. The rows of the third draw (M45 to M56) were not in the table at
+those two runs.
 
 The new rows of the second draw and the rows that had survived before it
 were first run one at a time with ``scripts/mutant_run.sh``, on the RTL of
@@ -2301,10 +2343,27 @@ M22    mr_csr_evq      unit-csr   Killed, ERRLOG_DATA other than the entry    58
 M23    mr_csr          unit-csr   Killed, BANK_CTRL reset value               88 s
 =====  ==============  =========  ==========================================  ======
 
+The rows of the fifth draw, on the slot costing of mr_route, were run one
+at a time with ``scripts/mutant_run.sh`` on the RTL with the slot costing.
+Their outcomes are listed in the following table.
+
+=====  ========  =======  ============================================  ======
+Row    Unit      Test     Outcome                                       Time
+=====  ========  =======  ============================================  ======
+M62    mr_route  unit-rx  Killed, a Valiant candidate is the            46 s
+                          destination group
+M63    mr_route  unit-rx  Killed, a_cost_destination (a slot holding    47 s
+                          the destination group not costed)
+=====  ========  =======  ============================================  ======
+
+Both were killed again on revision 96506db, in 38 s and 43 s. In the last
+CI run of the whole table each was killed in 61 s, and that mutants entry failed
+with two rows not accounted for.
+
 The following were not run on this RTL:
 
-- the mutant check as a whole (the mutants entry) and the rows of the table
-  that are not listed above,
+- a passing run of the mutant check as a whole (the mutants entry), and the
+  rows of the table that are not listed above,
 - unit-ibuf with the turn check at seeds 2 and 3.
 
 7 Formal proofs
