@@ -423,21 +423,21 @@ without reset and are not checked.
 
 ``make pnr-top`` (``scripts/pnr_top.sh``) synthesizes mr_top at TILE_DIM 2
 with the ASAP7 cells and the register file macros and runs the C++
-testbench of the Verification document on the netlist. Its steps are listed
-in the following table, and ``scripts/pnr_top.sh STEP...`` runs the steps
-given.
+testbench of the Verification document on the netlist. Both test steps run
+the netlist model that ``NETLIST=FILE bash dv/tb/build.sh 2`` builds once
+(section 2.6). The steps are listed in the following table, and
+``scripts/pnr_top.sh STEP...`` runs the steps given.
 
 =====  ==========================================================================
 Step   Action
 =====  ==========================================================================
 synth  Synthesis into ``build/pnr/results/asap7/mr_top/td2/1_2_yosys.v``
        (section 2.6)
-reset  Netlist model built with ``NETLIST=FILE bash dv/tb/build.sh 2``, then
-       top2-smoke, seed 1, run twice with every flop and RAM word started
+reset  top2-smoke, seed 1, run twice with every flop and RAM word started
        from random values of Verilator seeds 1 and 2
        (``+verilator+rand+reset+2 +verilator+seed+N``). Both runs must pass
        and write the same output trace
-smoke  top2-smoke, seed 1, on the same model
+smoke  top2-smoke, seed 1
 =====  ==========================================================================
 
 The harness writes the trace with ``+out_trace=FILE``, one line for every
@@ -453,8 +453,8 @@ The reset step stands in for a start from X, which Verilator does not model.
 A flop without reset that reaches an output shows up only when its two
 start values differ and the stimulus of top2-smoke carries the difference
 out, and a one-bit flop starts equal in both runs half of the time. The
-step therefore samples the start state and proves nothing for every state.
-The mr_tx test above keeps the start from X.
+step therefore tests two start states, not every one. The mr_tx test above
+keeps the start from X.
 
 A cell that is a module instance costs Verilator far more memory than its
 gates, so the netlist build has Yosys flatten every cell into the function
@@ -654,9 +654,9 @@ cells), the four tile slot blocks (about 46,000) and the 16 row buffers
 ``scripts/pnr_top.sh`` fails a step when a tool, the netlist, the cell
 models, the model or the cell count is missing, and measures every step with
 ``/usr/bin/time -v`` into ``build/pnr/top_td2``. A failed synthesis ends the
-run, while a failed reset step still lets the smoke step run. The netlist
-model is built once for both tests with every process capped at 12 GB of
-address space, and the precompiled headers and objects of a block are
+run, while a failed reset step still lets the smoke step run. Every process
+of the model build is capped at 12 GB of address space, and the precompiled
+headers and objects of a block are
 deleted once its library is made (8 GB on disk). Each run of the model is
 stopped after an hour.
 
@@ -675,9 +675,8 @@ Reset, random start states 1 and 2     Both runs of top2-smoke passed, and the t
 Smoke                                  top2-smoke, seed 1, passed
 =====================================  ==================================================
 
-A copy of the RTL with one flop left without reset, made only to test this
-step and taken through the same command, gave two traces that parted in
-cycle 1,172.
+A copy of the RTL with one flop left without reset, made only to test the
+reset step, gave two traces that parted in cycle 1,172.
 
 The earlier runs of the netlist tests are listed in the following table.
 
@@ -693,8 +692,9 @@ Synthesis and gate test with the flop map          Passed: 1,467,019 cells, 27 m
 All three steps alone, revision 3098c57            Passed: synthesis 46 min, 4.2 GB. Gate test 334 s, 5.3 GB. Smoke build 54 min with ``BUILD_JOBS=1``, 2.1 GB,  Last pass of the four-state gate test of mr_top
                                                    top2-smoke in 1,538 cycles
 Hierarchical Verilator build of the whole netlist  9.7 GB (cells as modules) and 10.1 GB (cells as gates) after one minute                                        Stopped in its first pass
-One command, revision b38c045                      Synthesis 1,497,025 cells, 39 min, 4.3 GB. top2-smoke passed on the netlist in 1,526 cycles. The Icarus      Gate step replaced by the reset step in Verilator
-                                                   compile of the gate test was stopped out of memory at 10.1 GB beside layouts and at 15.5 GB alone
+One command, revision b38c045                      Synthesis 1,497,025 cells, 39 min, 4.3 GB. top2-smoke passed on the netlist in 1,526 cycles. The Icarus       Gate step replaced by the reset step in Verilator
+                                                   compile of the gate test was stopped out of memory at 10.1 GB beside layouts and at 15.5 GB
+                                                   alone
 =================================================  ============================================================================================================  =====================================================================
 
 2.7 Units not routed

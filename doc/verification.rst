@@ -2412,8 +2412,10 @@ flit at a link_up edge (the Design Review, section 7), the event slots of
 mr_rx and mr_tx and the advertisement cycle of mr_rx_credit (section 2.9),
 the split of the tile switch and of the request window into modules, which
 was proved equivalent (the Implementation document, sections 2.5 and 2.8),
-the signed headroom compare of mr_col_alloc and the metric row buses of
-mr_cong. The TILE_DIM 2 perf tests of the README were run on this release.
+the signed headroom compare of mr_col_alloc, the metric row buses of
+mr_cong and the Valiant slot costing of mr_route (the Interface
+Specification, section 5.7). The TILE_DIM 2 perf tests of the README were
+run on revision 96506db, with the slot costing.
 
 =======================================  ==================================  =========
 Run                                      Result                              Wall time
@@ -2427,7 +2429,7 @@ Full-size compile                        Built, 1.3 GB peak                  39 
 ``perf-adaptive``
 top8-smoke, seed 1                       Pass, 6,813 cycles                  5.5 min
 TILE_DIM 2 perf tests of the README on   Pass, figures of the README         under 1 min
-this release, seed 1                                                         each
+revision 96506db, seed 1                                                     each
 Register port tests of sections 2.8 and  Pass, seeds 1 to 3                  under 1 min
 2.9 on the merged RTL                                                        each
 Tile switch split against 3098c57        Equivalent at TILE_DIM 2 and 4      4 and 18 s
