@@ -68,10 +68,10 @@ leaves their order free. Holding ordered requests and responses of one pair
 behind each other would make responses wait on request-class outputs, which
 the class split exists to prevent. An ordered flow takes the deterministic
 minimal route with fixed VC levels, so upstream switches hand it to one
-input VC. CNT_NONMIN of an input must be at least the number
-of its packets that left on a Valiant route and at most that number plus its
-packets not delivered that had a Valiant route, and CNT_REVISED likewise for
-Valiant routes taken at the first local hop.
+input VC. CNT_NONMIN of an input must be at least the number of its packets
+that left on a Valiant route and at most that number plus its packets not
+delivered that had a Valiant route, and CNT_REVISED likewise for Valiant
+routes taken at the first local hop.
 
 With these rules ``make test`` with TEST_FILTER ``^(top2-|tb-model$)`` and
 JOBS 3 passed build-td2, all 59 top2 entries and tb-model. Over the top2
@@ -2193,9 +2193,10 @@ costing lines of mr_route (the Interface Specification, section 5.7).
 
    scripts/mutants_draw.sh 31 'mr_route:2:slot_cost'
 
-M01, M03, M44, M53 and M56 moved with their lines to ``rtl/mr_ibuf_window_ctrl.sv`` when the request window was
-split for layout (the Implementation document, section 2.8), and each was
-run again there with ``scripts/mutant_run.sh`` and killed by unit-ibuf.
+M01, M03, M44, M53 and M56 moved with their lines to
+``rtl/mr_ibuf_window_ctrl.sv`` when the request window was split for layout
+(the Implementation document, section 2.8), and each was run again there
+with ``scripts/mutant_run.sh`` and killed by unit-ibuf.
 
 6.3 Outcomes
 ------------
@@ -2356,9 +2357,9 @@ M63    mr_route  unit-rx  Killed, a_cost_destination (a slot holding    47 s
                           the destination group not costed)
 =====  ========  =======  ============================================  ======
 
-Both were killed again on revision 96506db, in 38 s and 43 s. In the last
-CI run of the whole table each was killed in 61 s, and that mutants entry failed
-with two rows not accounted for.
+Both were killed again on revision 96506db, in 38 s and 43 s. In the last CI
+run of the whole table each was killed in 61 s, and that mutants entry
+failed with two rows not accounted for.
 
 The following were not run on this RTL:
 
