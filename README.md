@@ -110,7 +110,8 @@ for this release (the Implementation document, sections 2.5 to 2.10).
 | Age arbiter wait bound is 2 (N - 1) grants, tile wait bounds proved at TILE_DIM 2 only | A requester served once can win a tie at the saturated age again, and the tile bounds are only simulated at 4 and 8 (the Microarchitecture document, sections 3.7, 10.1 and 10.3). |
 | One mutant waived | M24 would need the route pipeline and mr_ibuf in one proof (the Verification document, section 6). |
 | Unordered packets behind held ordered packets | Eight ordered packets held across a bank swap fill the window of their input VC, so later packets of that VC wait (the Design Review, section 3, O3). |
-| Ordered packets kept in order within one class and input VC only | Requests and responses of one pair, and packets of a flow on two input VCs or two inputs, are not ordered against each other (the Interface Specification, sections 5.4 and 10, and the Verification document, section 1.1). |
+| Ordered packets kept in order within one class and input VC only | Ordered requests and responses of one pair, and a flow that enters on two input VCs, are not ordered against each other (the Verification document, section 1.1). |
+| Order across a change of path beyond the core | Packets of a flow that arrive on different inputs after an upstream path change are not ordered, so software or the endpoints must let the old path drain (the Design Review, section 3, O4). |
 | Hierarchical block ports | Verilator 5.052 copies some unpacked array ports of a hierarchical block at a wrong offset, so mr_col_load stays flat (the Implementation document, section 3.2). |
 | Directed tests outside CI | top4-directed and top8-directed exceed their time targets, because the error log sets their pace (the Verification document, section 2.3). |
 | make pnr does not pass | mr_cong has no full-size result, and four parts of the request window fail or have no result (the Implementation document, section 2.7). |
@@ -120,10 +121,9 @@ for this release (the Implementation document, sections 2.5 to 2.10).
 
 The EDA tools (Verilator, slang, Yosys, Verible, Icarus Verilog, SymbiYosys,
 eqy) must be on PATH. `.ci/run` installs the missing build tools from apt and
-runs `make ci`, which ends with `N passed, N failed`. One `.ci/run` in a fresh
-clone, on revision 86aba21 before the slot costing and top2-hotspot-cap,
-passed 100 of 100 entries in 39 minutes. A later run failed its mutants entry
-(the Verification document, section 6.3).
+runs `make ci`, which ends with `N passed, N failed`. A `.ci/run` on 86aba21,
+before the slot costing and top2-hotspot-cap, passed all 100 entries, and a
+later one failed its mutants entry (the Verification document, section 6.3).
 
 | Target | Runs | In CI |
 |---|---|---|
