@@ -486,17 +486,17 @@ Command                                    Action
 2.5 Results
 -----------
 
-The results stand for the RTL and flow files of revision 53769cb, which
-the later revisions leave unchanged except for mr_route (section 2.10). Each unit was laid out
-with ``PNR_CORES=3 scripts/pnr.sh UNIT`` (two threads for some smaller
-units) in a copy of the repository of this release or the one before,
-beside up to three other layouts, simulations and a CI run on the shared
-8-core machine. The results were then copied into one copy of this release,
-where ``scripts/pnr.sh --recheck`` found the synthesis of every unit whose
-sources had changed identical to that of its layout (section 2.2). They are
-listed in the following table as printed by ``scripts/pnr_report.sh``, with
-slacks in ps. Rechecked marks a manifest renewed by a recheck in this
-release or the one before.
+The results stand for the RTL and flow files of revision 53769cb, which the
+later revisions leave unchanged except for mr_route (section 2.10). Each
+unit was laid out with ``PNR_CORES=3 scripts/pnr.sh UNIT`` (two threads for
+some smaller units) in a copy of the repository of this release or the one
+before, beside up to three other layouts, simulations and a CI run on the
+shared 8-core machine. The results were then copied into one copy of this
+release, where ``scripts/pnr.sh --recheck`` found the synthesis of every
+unit whose sources had changed identical to that of its layout (section
+2.2). They are listed in the following table as printed by
+``scripts/pnr_report.sh``, with slacks in ps. Rechecked marks a manifest
+renewed by a recheck in this release or the one before.
 
 ====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  =======  =======  ==========================
 Unit                  Size  Cells   Area (um2)  Util.   Unrouted  DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time     Memory   Verdict
@@ -530,18 +530,18 @@ mr_tile_xbar          td2   6,348   805.3       47.5 %  0         0    192.0    
 ====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  =======  =======  ==========================
 
 Twenty of the 26 units and parts passed in these runs. mr_col_out routed
-clean later (section 2.10), and the five of section 2.7 fail. mr_tile_rowbuf, mr_col_alloc,
-mr_col_buf, mr_ibuf_store, mr_tile_slots, mr_ibuf_window_pick (revision
-a41c0c7) and mr_ibuf_window_ctrl (revision f1661b2) were laid out on the
-RTL of this release with their settings of section 2.1. mr_tile_slots gave
-the figures of its run on the previous release, and its time includes about
-3 minutes held at global routing to leave memory to another layout.
-mr_ibuf_window_count was in the first pass of its detailed router, at
-8.5 GB, when the table was taken. The detailed routers and the hold repair
-at the clock tree are listed in the following table where they were
-recorded. mr_route and mr_csr are from their runs on revision 14d4ccf, and
-mr_adapt and the passes and buffers of mr_tile_slots from the previous
-release.
+clean later (section 2.10), and the five of section 2.7 fail.
+mr_tile_rowbuf, mr_col_alloc, mr_col_buf, mr_ibuf_store, mr_tile_slots,
+mr_ibuf_window_pick (revision a41c0c7) and mr_ibuf_window_ctrl (revision
+f1661b2) were laid out on the RTL of this release with their settings of
+section 2.1. mr_tile_slots gave the figures of its run on the previous
+release, and its time includes about 3 minutes held at global routing to
+leave memory to another layout. mr_ibuf_window_count was in the first pass
+of its detailed router, at 8.5 GB, when the table was taken. The detailed
+routers and the hold repair at the clock tree are listed in the following
+table where they were recorded. mr_route and mr_csr are from their runs on
+revision 14d4ccf, and mr_adapt and the passes and buffers of mr_tile_slots
+from the previous release.
 
 ===================  ====================================================================================  ====================
 Unit                 Violations of the detailed router after each pass                                     Hold buffers
@@ -656,9 +656,8 @@ models, the model or the cell count is missing, and measures every step with
 ``/usr/bin/time -v`` into ``build/pnr/top_td2``. A failed synthesis ends the
 run, while a failed reset step still lets the smoke step run. Every process
 of the model build is capped at 12 GB of address space, and the precompiled
-headers and objects of a block are
-deleted once its library is made (8 GB on disk). Each run of the model is
-stopped after an hour.
+headers and objects of a block are deleted once its library is made (8 GB on
+disk). Each run of the model is stopped after an hour.
 
 ``make pnr-top`` passed as one command on revision 028da69, whose RTL is
 that of this release without the Valiant slot costing of mr_route (the
