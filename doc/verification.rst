@@ -2359,7 +2359,13 @@ M63    mr_route  unit-rx  Killed, a_cost_destination (a slot holding    47 s
 
 Both were killed again on revision 96506db, in 38 s and 43 s. In the last CI
 run of the whole table each was killed in 61 s, and that mutants entry
-failed with two rows not accounted for.
+failed with two rows not accounted for. Those were M25 and M26, whose lines
+the slot costing had moved down by four in ``rtl/mr_route.sv`` (to lines 370
+and 357), so the run found the old line text missing. Both rows moved with
+their lines, and each was then run alone with ``scripts/mutant_run.sh`` and
+killed by unit-rx (58 s and 57 s). A run of the whole table on revision
+96506db with four jobs, before the move, gave 53 killed, 2 proved
+equivalent, 1 waived and only M25 and M26 not accounted for.
 
 The following were not run on this RTL:
 
