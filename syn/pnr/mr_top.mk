@@ -19,6 +19,7 @@ export SYNTH_MINIMUM_KEEP_SIZE = 10000
 export ABC_AREA = 1
 
 # Flops are mapped with their reset gate as a library cell, which ABC leaves
-# alone, so that every control flop leaves reset known in the gate test from
-# X. The netlist is not laid out, so the extra gate costs nothing there.
+# alone, so that every control flop leaves reset at the same value from any
+# initial state in the reset check. The netlist is not laid out, so the
+# extra gate costs nothing there.
 export DFF_MAP_FILE = $(SYN_DIR)/pnr/mr_top_dff.v
