@@ -21,5 +21,6 @@ dv/tb/test_switch.cpp
 dv/tb/test_reset.cpp
 dv/tb/test_csr.cpp
 dv/tb/test_ops.cpp
+dv/tb/test_trunc.cpp
 dv/tb/tests.cpp
 dv/tb/main.cpp

@@ -90,6 +90,7 @@ void test_csr_mask(Harness& h);
 void test_probe_vcs(Harness& h);
 void test_reset_pulse(Harness& h);
 void test_link_advert(Harness& h);
+void test_trunc_eight(Harness& h);
 
 namespace {
 
@@ -180,6 +181,7 @@ const Entry kTests[] = {
     {"probe-vcs", test_probe_vcs},
     {"reset-pulse", test_reset_pulse},
     {"link-advert", test_link_advert},
+    {"trunc-eight", test_trunc_eight},
 };
 
 }  // namespace
