@@ -1011,6 +1011,19 @@ core reset under traffic                              than 512 flits taken, when
                                                       fills at once
 Input link down after every   top2-in-down-tail       No added tail of zero data with err
 stored flit has left                                  after the stored flits
+Input link down with a head   top2-trunc-eight        A packet leaving other than once, or
+alone stored on each of the                           off the port and VC of the model. A
+eight VCs, the credits of                             head offered by T without an added
+each packet arriving around                           tail of zero data with err. A head
+the boundary of its VC                                whose credits arrive no earlier than
+                                                      the later of T + 2 and C + 1 not
+                                                      leaving alone as the tail with err.
+                                                      TRUNC_DOWN entries other than VC 0
+                                                      to 7 in order, CNT_ERRORS or
+                                                      ERRLOG_STATUS showing the entry of
+                                                      VC v other than from T + 6 + v and
+                                                      T + 8 + v, an advertisement other
+                                                      than R and S after link-up.
 Output down with packets      top2-out-down-refill    A packet for the port delivered, a
 waiting at the input                                  later one not dropped as DROP_DOWN,
                                                       credits not home while the port is
@@ -1074,7 +1087,8 @@ Pool overflow      POOL_OVF        top2-pool-ovf           A credit returned for
                                                            flit, a head that does not
                                                            drop its packet
 Input link down    TRUNC_DOWN      top2-in-down,           As in the table above
-mid-packet                         top2-out-down
+mid-packet                         top2-out-down,
+                                   top2-trunc-eight
 Mid-packet         TRUNC_TIMEOUT   top2-timeout            Truncation after a pause
 timeout                                                    below RX_TIMEOUT or at
                                                            RX_TIMEOUT 0, none after a
