@@ -683,7 +683,19 @@ state what the RTL does.
        which the truncation of the packet's VC is carried out, as the later
        of T + 3 and C + 2. After a link fall with eight VCs open this is at
        most T + 10.
-     - No test covers it yet.
+     - top2-trunc-eight (seed 1 in the list, also run with seeds 2 to 8). A
+       local input has a head alone stored on each of its eight VCs when
+       its link falls in cycle T. Each packet uses its own output reserve,
+       held at zero credits, and gets its credits in T + 2 + pi(v), with pi
+       the identity, its reverse and random orders, over ten falls. In
+       every second fall one VC is granted before T. Every packet whose
+       credits arrive no earlier than the later of T + 2 and C + 1 leaves as
+       its head alone with err, and every head offered by T is followed by
+       an added tail of zero data. The eight TRUNC_DOWN entries are logged
+       in VC order and show in CNT_ERRORS and ERRLOG_STATUS from T + 6 + v
+       and T + 8 + v. The input then advertises R and S in full. The core
+       agreed with section 6, so neither the RTL nor the specification
+       changed.
    * - C4
      - Section 5.7 gives the draw of cycle t from S(t - 2), and section 7.2
        has every choice use the values in force in its cycle. The draw is
