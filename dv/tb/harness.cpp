@@ -98,6 +98,8 @@ void Harness::step() {
     if (rx[p].flits_received != before) last_progress = cycle;
   }
   if (!axi_manual) axi.sense(asen_, adrv_, rst_n);
+  watch_writes();
+  if (valiant && rst_n) feed_valiant();
   if (!rst_n) ++reset_cycles_;
   if (trace_ && (trace_started_ || rst_n)) write_trace();
   for (auto& h : hooks) h();
@@ -159,6 +161,70 @@ void Harness::reset(int cycles) {
   rst_n = true;
   reset_cycles_ = 0;
   last_progress = cycle;
+  if (valiant) valiant->core_reset(P, cycle);
+}
+
+// ----------------------------------------------------------------------------
+// Register writes on the pins
+// ----------------------------------------------------------------------------
+// A write is accepted in the cycle in which the later of its address and data
+// is taken (section 7.1), and it is answered once before the next is taken.
+void Harness::watch_writes() {
+  if (!rst_n) {
+    aw_taken_ = w_taken_ = write_open_ = write_answered_ = false;
+    return;
+  }
+  const AxiDrive& d = adrv_;
+  const AxiSense& s = asen_;
+
+  // response of the open write
+  if (write_open_ && s.bvalid && !write_answered_) {
+    write_.resp = s.bresp;
+    write_answered_ = true;
+    for (auto& f : write_answer_hooks) f(write_);
+  }
+  if (write_open_ && s.bvalid && d.bready) write_open_ = write_answered_ = false;
+
+  // address and data
+  if (d.awvalid && s.awready) {
+    aw_taken_ = true;
+    write_.addr = d.awaddr;
+  }
+  if (d.wvalid && s.wready) {
+    w_taken_ = true;
+    write_.data = d.wdata;
+  }
+  if (aw_taken_ && w_taken_) {
+    aw_taken_ = w_taken_ = false;
+    write_open_ = true;
+    write_.accepted = cycle;
+    write_.resp = -1;
+    for (auto& f : write_accept_hooks) f(write_);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Valiant model
+// ----------------------------------------------------------------------------
+// A write acts on the model from its response, which comes in cycle A + 2
+// when the value is in force, so the model runs two cycles behind the pins.
+// Heads are tagged with the packet id that make_packet puts in data word 2.
+void Harness::valiant_on() {
+  if (valiant) return;
+  valiant = std::make_unique<ValiantModel>();
+  valiant->core_reset(P, cycle);
+  write_accept_hooks.push_back(
+      [this](const RegWrite& w) { valiant->write_accepted(w.addr, w.data, w.accepted); });
+  write_answer_hooks.push_back([this](const RegWrite& w) {
+    valiant->write_answered(w.addr, w.data, w.accepted, w.resp);
+  });
+}
+
+void Harness::feed_valiant() {
+  for (int p = 0; p < P; ++p)
+    if (link[p].core_up && drv_[p].in_valid)
+      valiant->flit_taken(p, drv_[p].in, drv_[p].in.data[2], cycle);
+  if (cycle >= 2) valiant->run_to(cycle - 2);
 }
 
 // ----------------------------------------------------------------------------

@@ -52,6 +52,21 @@ class Harness {
   // per-cycle hooks, run after the outputs of the cycle are seen
   std::vector<std::function<void()>> hooks;
 
+  // register writes seen on the AXI4-Lite pins, reported in the cycle of
+  // acceptance and again in the first cycle of the response
+  struct RegWrite {
+    uint16_t addr = 0;
+    uint32_t data = 0;
+    uint64_t accepted = 0;
+    int resp = -1;
+  };
+  std::vector<std::function<void(const RegWrite&)>> write_accept_hooks;
+  std::vector<std::function<void(const RegWrite&)>> write_answer_hooks;
+
+  // Valiant draw and slot model, fed from the pins once turned on
+  std::unique_ptr<ValiantModel> valiant;
+  void valiant_on();
+
   // watchdog: cycles without an output flit while packets are owed
   uint64_t watchdog = 20000;
   bool watchdog_on = true;
@@ -114,6 +129,8 @@ class Harness {
   void take_log_entry(uint32_t data);
   void log_service_step();
   void write_trace();
+  void watch_writes();
+  void feed_valiant();
 
   enum class LogState { kIdle, kStatus, kTake };
   bool log_service_on_ = false;
@@ -132,6 +149,11 @@ class Harness {
   AxiSense asen_;
   std::vector<bool> seen_low_prev_;
   int reset_cycles_ = 0;
+  bool aw_taken_ = false;
+  bool w_taken_ = false;
+  bool write_open_ = false;
+  bool write_answered_ = false;
+  RegWrite write_;
   FILE* trace_ = nullptr;
   bool trace_started_ = false;
 };

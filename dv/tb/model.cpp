@@ -5,6 +5,7 @@
 
 #include <algorithm>
 
+#include "regs.h"
 #include "tb_util.h"
 
 namespace tb {
@@ -441,6 +442,354 @@ bool hyst_update(bool bit, int min_cost, int valiant_cost, int hyst) {
   if (min_cost > valiant_cost + hyst) return true;
   if (valiant_cost > min_cost + hyst) return false;
   return bit;
+}
+
+// ----------------------------------------------------------------------------
+// LFSR
+// ----------------------------------------------------------------------------
+uint16_t lfsr_step(uint16_t state, int steps) {
+  for (int i = 0; i < steps; ++i) {
+    bool out = state & 1;
+    state = uint16_t(state >> 1);
+    if (out) state ^= 0xB400;
+  }
+  return state;
+}
+
+// ----------------------------------------------------------------------------
+// Valiant model: reset and register writes
+// ----------------------------------------------------------------------------
+constexpr int kLfsrStepsPerCycle = 16;
+
+void ValiantModel::core_reset(int num_ports, uint64_t first_high) {
+  num_ports_ = num_ports;
+  first_ = first_high;
+  next_ = first_high;
+  regs_ = DrawRegs();
+  for (DrawRegs& r : history_) r = regs_;
+  state_ = 1;
+  for (uint16_t& s : state_history_) s = 1;
+  table_addr_ = 0;
+  for (auto& k : group_known_) k.fill(false);
+  events_.clear();
+  inputs_.assign(size_t(num_ports), Input());
+  draws_.clear();
+  states_.clear();
+  group_writes_.assign(1, {0, MR_RST_SWITCH_ID & MR_SWITCH_ID_GROUP_MASK});
+  count_writes_.assign(1, {0, MR_RST_GROUP_COUNT});
+
+  // The LFSR holds 1 in cycle R and the reset seed in R + 1.
+  Event seed = {reg::kLfsrSeed, MR_RST_LFSR_SEED, 0, false, true};
+  schedule(first_high + 1, seed);
+}
+
+void ValiantModel::schedule(uint64_t at, const Event& e) {
+  if (at < next_) ++late;
+  events_.insert({at, e});
+}
+
+void ValiantModel::write_accepted(uint16_t addr, uint32_t data, uint64_t accepted) {
+  if (addr == reg::kSwitchId)
+    group_writes_.push_back({accepted + 2, data & MR_SWITCH_ID_GROUP_MASK});
+  if (addr == reg::kGroupCount)
+    count_writes_.push_back({accepted + 2, data & MR_GROUP_COUNT_MASK});
+}
+
+// A write acts from cycle A + 2 (section 7.1), a BANK_CTRL write on the
+// inputs from A + 3 (section 5.4) and a seed in A + 3 (section 7.2).
+void ValiantModel::write_answered(uint16_t addr, uint32_t data, uint64_t accepted, int resp) {
+  if (resp != reg::kOkay) return;
+  Event e = {addr, data, table_addr_, false, false};
+  switch (addr) {
+    case reg::kSwitchId:
+    case reg::kGroupCount:
+    case reg::kPortMaskLo:
+    case reg::kPortMaskHi:
+    case reg::kTblData:
+      schedule(accepted + 2, e);
+      break;
+    case reg::kBankCtrl:
+      schedule(accepted + 2, e);
+      e.input_bank = true;
+      schedule(accepted + 3, e);
+      break;
+    case reg::kLfsrSeed:
+      e.seed = true;
+      schedule(accepted + 3, e);
+      break;
+    case reg::kTblAddr:
+      table_addr_ = data;
+      break;
+    default:
+      if (addr >= reg::kPortRole0 && addr < reg::kPortRole0 + 16) schedule(accepted + 2, e);
+      break;
+  }
+}
+
+void ValiantModel::apply(const Event& e) {
+  if (e.seed) return;
+  if (e.addr == reg::kSwitchId) {
+    regs_.group = e.data & MR_SWITCH_ID_GROUP_MASK;
+  } else if (e.addr == reg::kGroupCount) {
+    regs_.group_count = e.data & MR_GROUP_COUNT_MASK;
+  } else if (e.addr == reg::kBankCtrl) {
+    (e.input_bank ? regs_.input_bank : regs_.selected) = int(e.data & MR_BANK_CTRL_SEL_MASK);
+  } else if (e.addr == reg::kTblData) {
+    uint32_t table = (e.table_addr & MR_TBL_ADDR_TABLE_MASK) >> MR_TBL_ADDR_TABLE_SHIFT;
+    uint32_t index = (e.table_addr & MR_TBL_ADDR_INDEX_MASK) >> MR_TBL_ADDR_INDEX_SHIFT;
+    int bank = (e.table_addr & MR_TBL_ADDR_BANK_MASK) ? 1 : 0;
+    if (table != uint32_t(reg::kTblGroup)) return;
+    group_table_[size_t(bank)][index] = e.data & 0x3ffff;
+    group_known_[size_t(bank)][index] = true;
+  } else if (e.addr == reg::kPortMaskLo || e.addr == reg::kPortMaskHi) {
+    int base = e.addr == reg::kPortMaskLo ? 0 : 32;
+    for (int i = 0; i < 32; ++i) {
+      int p = base + i;
+      if (p >= num_ports_) break;
+      regs_.mask = (regs_.mask & ~(1ULL << p)) | (uint64_t((e.data >> i) & 1) << p);
+    }
+  } else {
+    int base = 16 * ((e.addr - reg::kPortRole0) / 4);
+    for (int i = 0; i < 16; ++i) {
+      int p = base + i;
+      if (p >= num_ports_) break;
+      regs_.role[size_t(p)] = uint8_t((e.data >> (2 * i)) & 3);
+    }
+  }
+}
+
+uint32_t ValiantModel::group_in_force(uint64_t cycle) const {
+  uint32_t v = 0;
+  for (const auto& w : group_writes_)
+    if (w.first <= cycle) v = w.second;
+  return v;
+}
+
+uint32_t ValiantModel::group_count_in_force(uint64_t cycle) const {
+  uint32_t v = 0;
+  for (const auto& w : count_writes_)
+    if (w.first <= cycle) v = w.second;
+  return v;
+}
+
+// ----------------------------------------------------------------------------
+// Valiant model: heads taken on the input links
+// ----------------------------------------------------------------------------
+void ValiantModel::flit_taken(int port, const Flit& f, uint32_t tag, uint64_t cycle) {
+  if (cycle < next_) ++late;
+  Input& in = inputs_[size_t(port)];
+  int vc = f.vc & (kNumVcs - 1);
+  if (f.head) {
+    if (in.open[size_t(vc)]) in.known = false;
+    in.heads.push_back({tag, vc, f.header(), cycle});
+    in.open[size_t(vc)] = !f.tail;
+  } else if (f.tail) {
+    in.open[size_t(vc)] = false;
+  }
+}
+
+bool ValiantModel::usable(int port) const {
+  if (port < 0 || port >= num_ports_) return false;
+  if ((regs_.mask >> port) & 1) return false;
+  return regs_.role[size_t(port)] != kOff;
+}
+
+bool ValiantModel::bad_head(int port, int vc, uint64_t header) const {
+  Header h = Header::unpack(header);
+  int role = regs_.role[size_t(port)];
+  if (h.length > 8 || h.cls != uint32_t(vc >> 2)) return true;
+  if (input_rank(role, vc & 3) < 0) return true;
+  if (h.dst_group >= regs_.group_count) return true;
+  return role == kEndpoint && h.src_group != regs_.group;
+}
+
+bool ValiantModel::adaptive(int port, int vc, uint64_t header) const {
+  Header h = Header::unpack(header);
+  if (h.dst_group == regs_.group || h.ordered || h.nonminimal || regs_.group_count < 3)
+    return false;
+  int role = regs_.role[size_t(port)];
+  if (role == kEndpoint) return true;
+  return role == kLocal && (vc & 3) == 0 && !h.revised;
+}
+
+// ----------------------------------------------------------------------------
+// Valiant model: one cycle
+// ----------------------------------------------------------------------------
+// J takes GROUP_COUNT of cycle t - 2, and the step over G and the validity
+// test take G and GROUP_COUNT of cycle t - 1.
+Draw ValiantModel::make_draw(uint64_t t) const {
+  uint16_t s = state_history_[(t - 2) % 3];
+  const DrawRegs& r2 = history_[(t - 2) % 3];
+  const DrawRegs& r1 = history_[(t - 1) % 3];
+  const DrawRegs& r0 = history_[t % 3];
+  auto pick = [s](uint32_t scale, uint32_t group, uint32_t count, bool* valid) {
+    uint32_t j = uint32_t((uint64_t(s) * ((scale - 1) & MR_GROUP_COUNT_MASK)) >> 16);
+    uint32_t i = j >= group ? j + 1 : j;
+    *valid = count >= 3 && i < count && i < 512;
+    return i;
+  };
+  Draw d;
+  d.group = pick(r2.group_count, r1.group, r1.group_count, &d.valid);
+  d.plain_group = pick(r0.group_count, r0.group, r0.group_count, &d.plain_valid);
+  return d;
+}
+
+void ValiantModel::route_head(Input& in, int port, const PendingHead& ph, uint64_t t) {
+  HeadDraws r;
+  r.tag = ph.tag;
+  r.port = port;
+  r.taken = ph.taken;
+  r.routed = t;
+  r.known = in.known;
+  r.slots = in.slots;
+  r.adaptive = adaptive(port, ph.vc, ph.header);
+  uint32_t dst = Header::unpack(ph.header).dst_group;
+  for (int k = 0; k < 2 && r.adaptive; ++k) {
+    Slot& s = in.slots[size_t(k)];
+
+    // tests 1 and 2 decide the cost
+    if (!s.full || s.bank != regs_.input_bank) continue;
+    if (s.group == regs_.group || s.group >= regs_.group_count) continue;
+    s.costed = true;
+    r.costed[size_t(k)] = true;
+
+    // tests 3 and 4
+    if (s.group == dst) continue;
+    if (!s.entry_known) {
+      r.known = false;
+      continue;
+    }
+    GroupEntry e;
+    e.port0 = uint8_t(s.entry & 0x3f);
+    e.valid0 = (s.entry >> 7) & 1;
+    e.port1 = uint8_t((s.entry >> 8) & 0x3f);
+    e.valid1 = (s.entry >> 15) & 1;
+    int out = -1;
+    if (e.valid0 && usable(e.port0))
+      out = e.port0;
+    else if (e.valid1 && usable(e.port1))
+      out = e.port1;
+    if (out < 0) continue;
+    Candidate& c = r.candidates[size_t(r.count++)];
+    c.slot = k;
+    c.group = s.group;
+    c.port = out;
+    c.hops = int((s.entry >> 16) & 3);
+    c.drawn = s.drawn;
+  }
+  heads_[r.tag] = r;
+}
+
+// An empty or stale slot goes before a costed one, slot 0 before slot 1,
+// and the slot already being fetched is passed over.
+void ValiantModel::fetch(Input& in, uint64_t t) {
+  const Draw& d = draws_.back();
+  const Fetch& busy = in.landing[0];
+  int pick = -1;
+  for (int pass = 0; pass < 2 && pick < 0; ++pass) {
+    for (int k = 0; k < 2 && pick < 0; ++k) {
+      if (busy.on && busy.slot == k) continue;
+      const Slot& s = in.slots[size_t(k)];
+      bool stale = !s.full || s.bank != regs_.selected || s.group == regs_.group ||
+                   s.group >= regs_.group_count;
+      if (pass == 0 ? stale : s.costed) pick = k;
+    }
+  }
+  if (pick < 0 || !d.valid) return;
+  const Slot& other = in.slots[size_t(1 - pick)];
+  if (other.full && other.group == d.group) return;
+  if (busy.on && busy.group == d.group) return;
+
+  Fetch& f = in.landing[1];
+  f.on = true;
+  f.slot = pick;
+  f.group = d.group;
+  f.bank = regs_.selected;
+  f.entry = group_table_[size_t(f.bank)][d.group];
+  f.entry_known = group_known_[size_t(f.bank)][d.group];
+  f.drawn = t;
+}
+
+void ValiantModel::run_to(uint64_t cycle) {
+  for (; next_ <= cycle; ++next_) {
+    uint64_t t = next_;
+
+    // registers in force and the LFSR
+    bool seed = false;
+    uint16_t seed_value = 1;
+    while (!events_.empty() && events_.begin()->first <= t) {
+      const Event& e = events_.begin()->second;
+      if (e.seed) {
+        seed = true;
+        seed_value = uint16_t(e.data & MR_LFSR_SEED_MASK);
+        if (seed_value == 0) seed_value = 1;
+      }
+      apply(e);
+      events_.erase(events_.begin());
+    }
+    history_[t % 3] = regs_;
+    if (seed)
+      state_ = seed_value;
+    else if (t > first_)
+      state_ = lfsr_step(state_, kLfsrStepsPerCycle);
+    state_history_[t % 3] = state_;
+    states_.push_back(state_);
+    draws_.push_back(make_draw(t));
+
+    for (int p = 0; p < num_ports_; ++p) {
+      Input& in = inputs_[size_t(p)];
+
+      // fetch issued in t - 2 lands
+      if (in.landing[0].on) {
+        const Fetch& f = in.landing[0];
+        Slot& s = in.slots[size_t(f.slot)];
+        s.full = true;
+        s.group = f.group;
+        s.entry = f.entry;
+        s.entry_known = f.entry_known;
+        s.bank = f.bank;
+        s.costed = false;
+        s.drawn = f.drawn;
+      }
+      in.landing[0] = in.landing[1];
+      in.landing[1] = Fetch();
+
+      for (Slot& s : in.slots)
+        if (s.full && s.bank != regs_.input_bank && s.bank != regs_.selected) s.full = false;
+
+      // heads: intake checks of this cycle, routing of the last
+      bool routed = false;
+      for (auto it = in.heads.begin(); it != in.heads.end();) {
+        if (it->taken + 1 == t) {
+          route_head(in, p, *it, t);
+          routed = true;
+          it = in.heads.erase(it);
+        } else if (it->taken == t && !bad_head(p, it->vc, it->header)) {
+          ++it;
+        } else if (it->taken > t) {
+          ++it;
+        } else {
+          it = in.heads.erase(it);
+        }
+      }
+      if (!routed) fetch(in, t);
+    }
+  }
+}
+
+const HeadDraws* ValiantModel::head(uint32_t tag) const {
+  auto it = heads_.find(tag);
+  return it == heads_.end() ? nullptr : &it->second;
+}
+
+const Draw* ValiantModel::draw(uint64_t cycle) const {
+  if (cycle < first_ || cycle - first_ >= draws_.size()) return nullptr;
+  return &draws_[size_t(cycle - first_)];
+}
+
+uint16_t ValiantModel::lfsr(uint64_t cycle) const {
+  if (cycle < first_ || cycle - first_ >= states_.size()) return 0;
+  return states_[size_t(cycle - first_)];
 }
 
 }  // namespace tb

@@ -7,7 +7,10 @@
 #include <bitset>
 #include <cstdint>
 #include <string>
+#include <map>
 #include <vector>
+
+#include "tb_util.h"
 
 namespace tb {
 
@@ -180,5 +183,150 @@ int metric_value(const AdaptCfg& a, int unsent, int waiting, int credits_held, i
 bool cong_selected(const SwitchCfg& cfg, int port);
 int cong_field(const SwitchCfg& cfg, const std::vector<int>& metric_by_port);
 bool hyst_update(bool bit, int min_cost, int valiant_cost, int hyst);
+
+// ----------------------------------------------------------------------------
+// Valiant draws and slots
+// ----------------------------------------------------------------------------
+uint16_t lfsr_step(uint16_t state, int steps);
+
+// Register values in force in one cycle, as the draws and slots use them
+struct DrawRegs {
+  uint32_t group = 0;
+  uint32_t group_count = 1;
+  int selected = 0;
+  int input_bank = 0;
+  std::array<uint8_t, 64> role{};
+  uint64_t mask = 0;
+};
+
+// The draw of one cycle, and the draw that the values of that cycle alone
+// would give
+struct Draw {
+  bool valid = false;
+  uint32_t group = 0;
+  bool plain_valid = false;
+  uint32_t plain_group = 0;
+
+  bool plain_differs() const {
+    return valid != plain_valid || (valid && group != plain_group);
+  }
+};
+
+struct Slot {
+  bool full = false;
+  uint32_t group = 0;
+  uint32_t entry = 0;
+  bool entry_known = false;
+  int bank = 0;
+  bool costed = false;
+  uint64_t drawn = 0;
+};
+
+struct Candidate {
+  int slot = 0;
+  uint32_t group = 0;
+  int port = -1;
+  int hops = 0;
+  uint64_t drawn = 0;
+};
+
+// One head as the model routes it. Candidates are in slot order.
+struct HeadDraws {
+  uint32_t tag = 0;
+  int port = 0;
+  uint64_t taken = 0;
+  uint64_t routed = 0;
+  bool adaptive = false;
+  bool known = true;
+  std::array<Slot, 2> slots{};
+  std::array<bool, 2> costed{};
+  int count = 0;
+  std::array<Candidate, 2> candidates{};
+};
+
+// Follows the LFSR, the draw of every cycle and the two slots of every input
+// from the pins: register writes with their accept cycle and response, and
+// every flit taken on an input link. Cycles are processed in order once every
+// write that can act on them has been answered. Truncations are not modelled,
+// so a head that meets an open packet on its VC leaves its input unknown.
+class ValiantModel {
+ public:
+  void core_reset(int num_ports, uint64_t first_high);
+  void write_accepted(uint16_t addr, uint32_t data, uint64_t accepted);
+  void write_answered(uint16_t addr, uint32_t data, uint64_t accepted, int resp);
+  void flit_taken(int port, const Flit& f, uint32_t tag, uint64_t cycle);
+  void run_to(uint64_t cycle);
+
+  uint64_t processed() const { return next_; }
+  const HeadDraws* head(uint32_t tag) const;
+  const Draw* draw(uint64_t cycle) const;
+  uint16_t lfsr(uint64_t cycle) const;
+  const std::array<Slot, 2>& slots(int port) const { return inputs_[size_t(port)].slots; }
+  bool input_known(int port) const { return inputs_[size_t(port)].known; }
+  // SWITCH_ID group and GROUP_COUNT in force in a cycle, from the writes
+  // accepted so far
+  uint32_t group_in_force(uint64_t cycle) const;
+  uint32_t group_count_in_force(uint64_t cycle) const;
+  // writes and flits that arrived after their cycle had been processed
+  int late = 0;
+
+ private:
+  struct Event {
+    uint16_t addr;
+    uint32_t data;
+    uint32_t table_addr;
+    bool input_bank;
+    bool seed;
+  };
+  struct Fetch {
+    bool on = false;
+    int slot = 0;
+    uint32_t group = 0;
+    uint32_t entry = 0;
+    bool entry_known = false;
+    int bank = 0;
+    uint64_t drawn = 0;
+  };
+  struct PendingHead {
+    uint32_t tag;
+    int vc;
+    uint64_t header;
+    uint64_t taken;
+  };
+  struct Input {
+    bool known = true;
+    std::array<Slot, 2> slots{};
+    Fetch landing[2];
+    std::array<bool, kNumVcs> open{};
+    std::vector<PendingHead> heads;
+  };
+
+  void schedule(uint64_t at, const Event& e);
+  void apply(const Event& e);
+  bool usable(int port) const;
+  bool bad_head(int port, int vc, uint64_t header) const;
+  bool adaptive(int port, int vc, uint64_t header) const;
+  void route_head(Input& in, int port, const PendingHead& ph, uint64_t t);
+  void fetch(Input& in, uint64_t t);
+  Draw make_draw(uint64_t t) const;
+
+  int num_ports_ = 0;
+  uint64_t first_ = 0;
+  uint64_t next_ = 0;
+  DrawRegs regs_;
+  DrawRegs history_[3];
+  uint16_t state_ = 1;
+  uint16_t state_history_[3] = {1, 1, 1};
+  uint32_t table_addr_ = 0;
+  std::array<std::array<uint32_t, 512>, 2> group_table_{};
+  std::array<std::array<bool, 512>, 2> group_known_{};
+  std::multimap<uint64_t, Event> events_;
+  std::vector<std::pair<uint64_t, uint32_t>> group_writes_;
+  std::vector<std::pair<uint64_t, uint32_t>> count_writes_;
+  std::vector<Input> inputs_;
+  std::vector<Draw> draws_;
+  std::vector<uint16_t> states_;
+  std::map<uint32_t, HeadDraws> heads_;
+};
 
 }  // namespace tb

@@ -686,6 +686,294 @@ int adaptive_cases() {
   return n;
 }
 
+
+// ----------------------------------------------------------------------------
+// Valiant draws and slots
+// ----------------------------------------------------------------------------
+// Writes reach the model as the harness reports them: accepted in cycle A
+// and answered OKAY in A + 2.
+void model_write(ValiantModel& m, uint16_t addr, uint32_t data, uint64_t accepted) {
+  m.write_accepted(addr, data, accepted);
+  m.write_answered(addr, data, accepted, reg::kOkay);
+}
+
+void expect_true(const char* name, bool ok) {
+  if (!ok) {
+    ++failures;
+    printf("FAIL %s\n", name);
+  }
+}
+
+int lfsr_cases() {
+  int n = 0;
+  expect_true("lfsr one step from 1", lfsr_step(1, 1) == 0xB400);
+  ++n;
+  uint16_t s = 1;
+  int period = 0;
+  do {
+    s = lfsr_step(s, 1);
+    ++period;
+  } while (s != 1 && period < 70000);
+  expect_true("lfsr period 65535", period == 65535);
+  ++n;
+
+  // reset: 1 in R, the reset seed in R + 1, then 16 steps a cycle
+  ValiantModel m;
+  m.core_reset(4, 10);
+  model_write(m, reg::kLfsrSeed, 0x1234, 20);
+  model_write(m, reg::kLfsrSeed, 0, 40);
+  m.run_to(60);
+  expect_true("lfsr after reset", m.lfsr(10) == 1 && m.lfsr(11) == 1 &&
+                                      m.lfsr(12) == lfsr_step(1, 16) &&
+                                      m.lfsr(22) == lfsr_step(1, 16 * 11));
+  expect_true("lfsr seed in A + 3", m.lfsr(23) == 0x1234 && m.lfsr(24) == lfsr_step(0x1234, 16));
+  expect_true("lfsr seed 0 loads as 1",
+              m.lfsr(43) == 1 && m.lfsr(42) == lfsr_step(0x1234, 16 * 19));
+  n += 3;
+  return n;
+}
+
+// Every group other than G below GROUP_COUNT is drawn at least once in any
+// 17 (GROUP_COUNT - 1) consecutive cycles, and every draw is valid.
+int coverage_case(uint32_t count, uint32_t group) {
+  ValiantModel m;
+  m.core_reset(4, 10);
+  model_write(m, reg::kGroupCount, count, 10);
+  model_write(m, reg::kSwitchId, group, 14);
+  uint64_t from = 20;
+  uint64_t span = 17 * uint64_t(count - 1);
+  uint64_t to = from + 65535 + span;
+  m.run_to(to);
+  std::vector<uint64_t> last(count, from - 1);
+  bool ok = true;
+  for (uint64_t t = from; t <= to && ok; ++t) {
+    const Draw* d = m.draw(t);
+    if (!d || !d->valid || d->group == group || d->group >= count) ok = false;
+    if (ok) {
+      if (t - last[d->group] > span) ok = false;
+      last[d->group] = t;
+    }
+  }
+  for (uint32_t g = 0; g < count && ok; ++g)
+    if (g != group && to - last[g] >= span) ok = false;
+  char name[96];
+  snprintf(name, sizeof name, "draws cover GROUP_COUNT %u, G %u", count, group);
+  expect_true(name, ok);
+  return 1;
+}
+
+// Design review case C4: draws of A + 2 and A + 3 scaled by the old
+// GROUP_COUNT, and the draw of A + 2 stepping over the old G.
+int write_cases() {
+  int n = 0;
+  {
+    ValiantModel m;
+    m.core_reset(4, 10);
+    model_write(m, reg::kGroupCount, 4, 12);
+    model_write(m, reg::kLfsrSeed, 0x8000, 30);
+    model_write(m, reg::kGroupCount, 8, 33);
+    m.run_to(40);
+    const Draw* d = m.draw(35);
+    expect_true("GROUP_COUNT 4 to 8, S(A) 0x8000", m.lfsr(33) == 0x8000 && d && d->valid &&
+                                                      d->group == 2 && d->plain_valid &&
+                                                      d->plain_group == 4);
+    uint32_t j3 = uint32_t((uint64_t(m.lfsr(34)) * 3) >> 16);
+    uint32_t j7 = uint32_t((uint64_t(m.lfsr(35)) * 7) >> 16);
+    expect_true("GROUP_COUNT 4 to 8, A + 3 old scale",
+                m.draw(36)->group == j3 + 1 && m.draw(36)->valid);
+    expect_true("GROUP_COUNT 4 to 8, A + 4 new scale", m.draw(37)->group == j7 + 1);
+    n += 3;
+  }
+  {
+    // a draw of A + 2 at 5 tested against the old count of 8
+    ValiantModel m;
+    m.core_reset(4, 10);
+    model_write(m, reg::kGroupCount, 8, 12);
+    model_write(m, reg::kLfsrSeed, 0xA000, 30);
+    model_write(m, reg::kGroupCount, 4, 33);
+    m.run_to(40);
+    const Draw* d = m.draw(35);
+    expect_true("GROUP_COUNT 8 to 4, A + 2 tested against 8",
+                d && d->valid && d->group == 5 && d->plain_valid && d->plain_group == 2);
+    n += 1;
+  }
+  {
+    ValiantModel m;
+    m.core_reset(4, 10);
+    model_write(m, reg::kGroupCount, 8, 12);
+    model_write(m, reg::kLfsrSeed, 0x3000, 30);
+    model_write(m, reg::kSwitchId, 2, 33);
+    m.run_to(40);
+    const Draw* d = m.draw(35);
+    expect_true("SWITCH_ID 0 to 2, A + 2 draws the new G",
+                d && d->valid && d->group == 2 && d->plain_group == 1);
+    uint32_t j = uint32_t((uint64_t(m.lfsr(34)) * 7) >> 16);
+    expect_true("SWITCH_ID 0 to 2, A + 3 steps over the new G",
+                m.draw(36)->group == (j >= 2 ? j + 1 : j));
+    n += 2;
+  }
+  return n;
+}
+
+// Ports 0 endpoint, 1 local, 2 and 3 global. Bank 1 sends group 1 to port 2
+// and every other group to port 3, and group 6 has no valid port.
+void slot_setup(ValiantModel& m, uint64_t& t, uint32_t count) {
+  m.core_reset(4, 10);
+  t = 10;
+  auto w = [&](uint16_t addr, uint32_t data) {
+    model_write(m, addr, data, t);
+    t += 4;
+  };
+  w(reg::kPortRole0, (1u << 2) | (2u << 4) | (2u << 6));
+  w(reg::kGroupCount, count);
+  for (uint32_t g = 0; g < count; ++g) {
+    w(reg::kTblAddr, reg::tbl_addr(reg::kTblGroup, int(g), 1));
+    uint32_t entry = g == 6 ? 0 : (g == 1 ? 2u : 3u) | 0x80 | (1u << 16);
+    w(reg::kTblData, entry);
+  }
+  w(reg::kBankCtrl, 1);
+  t += 50;
+  m.run_to(t - 1);
+}
+
+void head_flit(ValiantModel& m, int port, uint32_t tag, uint32_t dst, uint64_t cycle) {
+  Header h;
+  h.dst_group = dst;
+  h.src_group = 0;
+  Flit f;
+  f.set_header(h.pack());
+  f.head = true;
+  f.tail = true;
+  m.flit_taken(port, f, tag, cycle);
+}
+
+int slot_cases() {
+  int n = 0;
+  ValiantModel m;
+  uint64_t t;
+  slot_setup(m, t, 8);
+  expect_true("slots filled from the selected bank",
+              m.slots(0)[0].full && m.slots(0)[0].bank == 1 && m.slots(0)[1].full &&
+                  m.slots(0)[1].bank == 1 && m.slots(0)[0].group != m.slots(0)[1].group);
+  ++n;
+
+  // heads every six cycles until a slot holds dst_group 1, then one more
+  uint32_t tag = 1;
+  int found = -1;
+  uint64_t found_at = 0;
+  std::array<Slot, 2> before{};
+  for (int k = 0; k < 400 && found < 0; ++k) {
+    before = m.slots(0);
+    head_flit(m, 0, tag, 1, t);
+    m.run_to(t + 1);
+    const HeadDraws* r = m.head(tag);
+    for (int j = 0; j < 2 && r; ++j)
+      if (r->slots[size_t(j)].group == 1 && r->costed[size_t(j)]) {
+        found = j;
+        found_at = t + 1;
+      }
+    if (r) {
+      bool ok = r->adaptive && r->routed == t + 1;
+      for (int j = 0; j < 2; ++j) {
+        const Slot& s = before[size_t(j)];
+        bool cand = s.group != 1 && s.group != 6;
+        bool listed = false;
+        for (int c = 0; c < r->count; ++c) listed |= r->candidates[size_t(c)].slot == j;
+        ok = ok && r->costed[size_t(j)] && listed == cand;
+      }
+      if (!ok) {
+        expect_true("head costs both slots and lists the candidates", false);
+        break;
+      }
+    }
+    ++tag;
+    t += 6;
+    m.run_to(t - 1);
+  }
+  expect_true("a slot holds dst_group at a head", found >= 0);
+  n += 2;
+  if (found >= 0) {
+    const Slot& s = m.slots(0)[size_t(found)];
+    expect_true("slot holding dst_group fetched again",
+                s.drawn > found_at && s.drawn <= found_at + 4);
+    ++n;
+  }
+
+  // back-to-back heads share their candidates
+  head_flit(m, 0, tag, 1, t);
+  head_flit(m, 0, tag + 1, 1, t + 1);
+  m.run_to(t + 4);
+  const HeadDraws* a = m.head(tag);
+  const HeadDraws* b = m.head(tag + 1);
+  bool same = a && b && a->count == b->count;
+  for (int c = 0; same && c < a->count; ++c)
+    same = a->candidates[size_t(c)].group == b->candidates[size_t(c)].group;
+  expect_true("back-to-back heads have the same candidates", same && b->routed == t + 2);
+  n += 1;
+  t += 10;
+  m.run_to(t - 1);
+
+  // a bad head routes nothing, so its cycle fetches
+  {
+    Header h;
+    h.dst_group = 1;
+    h.src_group = 5;
+    Flit f;
+    f.set_header(h.pack());
+    f.head = f.tail = true;
+    m.flit_taken(0, f, 9000, t);
+    m.run_to(t + 3);
+    expect_true("bad head not routed", m.head(9000) == nullptr);
+    ++n;
+    t += 10;
+    m.run_to(t - 1);
+  }
+
+  // a swap leaves the slots stale until fetched again from the new bank
+  // The input routes with the old bank in A + 2 and with the new one from
+  // A + 3, where the slots of the old bank are emptied.
+  model_write(m, reg::kBankCtrl, 0, t);
+  head_flit(m, 0, 9001, 1, t + 1);
+  head_flit(m, 0, 9002, 1, t + 2);
+  head_flit(m, 0, 9003, 1, t + 3);
+  m.run_to(t + 10);
+  expect_true("heads after a swap have no candidate",
+              m.head(9002) && m.head(9002)->count == 0 && m.head(9003) &&
+                  m.head(9003)->count == 0 && m.head(9002)->adaptive);
+  expect_true("slots of the old bank kept while the input uses it",
+              m.head(9001) && m.head(9001)->count > 0);
+  n += 2;
+
+  // the two slots never hold one group
+  bool apart = true;
+  t += 10;
+  for (int k = 0; k < 3000; ++k) {
+    ++t;
+    if (k % 3 == 0) head_flit(m, 1, 10000 + uint32_t(k), 1, t);
+    m.run_to(t - 1);
+    const auto& s = m.slots(1);
+    if (s[0].full && s[1].full && s[0].group == s[1].group) apart = false;
+  }
+  expect_true("slots never hold one group", apart);
+  expect_true("no head or write reached the model late", m.late == 0);
+  n += 2;
+  return n;
+}
+
+int valiant_cases() {
+  int n = lfsr_cases();
+  n += coverage_case(3, 0);
+  n += coverage_case(3, 2);
+  n += coverage_case(4, 1);
+  n += coverage_case(8, 0);
+  n += coverage_case(37, 5);
+  n += coverage_case(512, 511);
+  n += coverage_case(512, 6);
+  n += write_cases();
+  n += slot_cases();
+  return n;
+}
+
 }  // namespace
 
 int main() {
@@ -786,6 +1074,7 @@ int main() {
     ++n;
   }
   n += adaptive_cases();
+  n += valiant_cases();
   printf("%d passed, %d failed\n", n - failures, failures);
   return failures ? 1 : 0;
 }

@@ -157,6 +157,7 @@ struct Seen {
   bool ordered = false;
   bool adaptive = false;
   uint64_t t_in = 0;
+  uint64_t t_head = 0;
   uint64_t t_out = 0;
   bool out = false;
   int out_port = -1;
@@ -172,6 +173,7 @@ class Tracker {
       if (it == seen.end()) return;
       Seen& s = it->second;
       s.out = true;
+      s.t_head = e.t_in;
       s.t_out = h_.cycle;
       s.out_port = port;
       s.valiant = e.rx_valiant == 1;
@@ -2108,6 +2110,326 @@ void test_adapt_hyst_edge(Harness& h) {
     r.manual = false;
   }
   retrain(h, first, true);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Valiant slots against the draw model
+// ----------------------------------------------------------------------------
+// Group kSlotDst alone leaves on the first global port, whose neighbor
+// reports field 15, and every other group leaves on the second global port
+// with hop count 1. Every Valiant candidate then costs the same and far less
+// than the minimal route, so a head with a candidate goes Valiant through the
+// group of its first candidate in slot order (slot 0 wins the tie), and a
+// head with none stays minimal. Credits of the global ports return after 20
+// to 40 cycles, which keeps the metric of the second port low.
+constexpr uint32_t kSlotDst = 1;
+
+static Topo config_slots(Harness& h, uint32_t groups) {
+  Topo t = config_adaptive(h, groups, 0, int(kSlotDst));
+  for (int g : t.globals) {
+    h.rx[g].delay_min = 20;
+    h.rx[g].delay_max = 40;
+  }
+  return t;
+}
+
+struct SlotTally {
+  int judged = 0;
+  int valiant = 0;
+  int minimal = 0;
+  int not_candidate = 0;
+  int wrong_choice = 0;
+  int wrong_kind = 0;
+  int unknown = 0;
+};
+
+// One adaptive packet against the head record of the model: a Valiant
+// intermediate group must be a candidate, and it must be the first one.
+static const HeadDraws* judge_head(Harness& h, const char* name, uint32_t id, const Seen& s,
+                                   SlotTally& n) {
+  const HeadDraws* r = h.valiant->head(id);
+  if (!r || !r->known || !r->adaptive || (s.out && r->taken != s.t_head)) {
+    ++n.unknown;
+    error("%s: packet %u from in %d (head in @%llu) has no adaptive head record in the model",
+          name, id, s.in_port, (unsigned long long)s.t_head);
+    return nullptr;
+  }
+  if (!s.out) {
+    error("%s: packet %u from in %d did not leave", name, id, s.in_port);
+    return nullptr;
+  }
+  ++n.judged;
+  uint32_t group = h.valiant->group_in_force(r->routed);
+  for (int k = 0; k < r->count; ++k) {
+    const Candidate& c = r->candidates[size_t(k)];
+    if (c.group == group || c.group == s.group)
+      error("%s: model gives packet %u candidate group %u with G %u and dst_group %u", name, id,
+            c.group, group, s.group);
+    if (c.port != r->candidates[0].port || c.hops != r->candidates[0].hops)
+      error("testbench: candidates of packet %u differ in port or hop count", id);
+  }
+  std::string cands;
+  for (int k = 0; k < r->count; ++k)
+    cands += " " + std::to_string(r->candidates[size_t(k)].group) + " (slot " +
+             std::to_string(r->candidates[size_t(k)].slot) + ", drawn @" +
+             std::to_string(r->candidates[size_t(k)].drawn) + ")";
+  if (s.valiant) {
+    ++n.valiant;
+    bool member = false;
+    for (int k = 0; k < r->count; ++k) member |= r->candidates[size_t(k)].group == s.inter;
+    if (!member) {
+      ++n.not_candidate;
+      error("%s: packet %u from in %d routed @%llu went Valiant through group %u, model "
+            "candidates:%s",
+            name, id, s.in_port, (unsigned long long)r->routed, s.inter,
+            cands.empty() ? " none" : cands.c_str());
+    } else if (s.inter != r->candidates[0].group) {
+      ++n.wrong_choice;
+      error("%s: packet %u from in %d routed @%llu went through group %u, expected the first "
+            "candidate of%s",
+            name, id, s.in_port, (unsigned long long)r->routed, s.inter, cands.c_str());
+    }
+  } else {
+    ++n.minimal;
+    if (r->count > 0) {
+      ++n.wrong_kind;
+      error("%s: packet %u from in %d routed @%llu stayed minimal with candidates%s", name, id,
+            s.in_port, (unsigned long long)r->routed, cands.c_str());
+    }
+  }
+  return r;
+}
+
+// Packets of the tracker in the order their heads were routed, per input.
+static std::map<int, std::vector<std::pair<uint32_t, const HeadDraws*>>> by_input(
+    Harness& h, const Tracker& tr) {
+  std::map<int, std::vector<std::pair<uint32_t, const HeadDraws*>>> out;
+  for (const auto& kv : tr.seen) {
+    const HeadDraws* r = h.valiant->head(kv.first);
+    if (r) out[kv.second.in_port].push_back({kv.first, r});
+  }
+  for (auto& kv : out)
+    std::sort(kv.second.begin(), kv.second.end(),
+              [](const auto& a, const auto& b) { return a.second->routed < b.second->routed; });
+  return out;
+}
+
+// Adaptive heads from the endpoint and the local input to group kSlotDst,
+// with GROUP_COUNT 8 and G 0, so a slot holds kSlotDst after about one fetch
+// in seven. Such a slot is costed by the next head and fetched again before
+// the head after it, which then has it as a candidate again. The LFSR runs
+// from its reset seed.
+void test_valiant_slot(Harness& h) {
+  Topo t = config_slots(h, 8);
+  h.valiant_on();
+  h.start();
+  set_remote_field(h, t.globals[0], 15);
+
+  const int per_input = 300;
+  const int first_few = 4;
+  std::vector<int> inputs = {t.endpoints[0], t.locals[0]};
+  std::vector<int> sent(inputs.size(), 0);
+  std::vector<uint64_t> next_at(inputs.size(), 0);
+  Tracker tr(h);
+  bool more = true;
+  while (more) {
+    more = false;
+    for (size_t i = 0; i < inputs.size(); ++i) {
+      int in = inputs[i];
+      if (sent[i] >= per_input) continue;
+      more = true;
+      if (h.tx[in].queued() > 0 || h.cycle < next_at[i]) continue;
+      tr.send(in, adaptive_packet(h, in, kSlotDst, h.rng.range(0, 1), h.rng.range(0, 2), false));
+      ++sent[i];
+      next_at[i] = h.cycle + uint64_t(h.rng.range(1, 9));
+    }
+    h.step();
+  }
+  h.drain();
+
+  SlotTally n;
+  int counted = 0, two = 0, one = 0, none = 0;
+  int held_dst = 0, refetched = 0, decided = 0;
+  for (auto& kv : by_input(h, tr)) {
+    const auto& list = kv.second;
+    for (size_t k = 0; k < list.size(); ++k) {
+      uint32_t id = list[k].first;
+      const HeadDraws* r = judge_head(h, "valiant-slot", id, tr.seen.at(id), n);
+      if (!r) continue;
+      if (k >= size_t(first_few)) {
+        ++counted;
+        (r->count == 2 ? two : r->count == 1 ? one : none)++;
+      }
+      if (k == 0) continue;
+
+      // a slot that held dst_group at the last head
+      const HeadDraws* last = list[k - 1].second;
+      for (int j = 0; j < 2; ++j) {
+        const Slot& was = last->slots[size_t(j)];
+        if (!last->costed[size_t(j)] || was.group != kSlotDst) continue;
+        ++held_dst;
+        const Slot& now = r->slots[size_t(j)];
+        if (now.drawn == was.drawn) continue;
+        ++refetched;
+        if (r->count > 0 && r->candidates[0].slot == j) ++decided;
+      }
+    }
+  }
+  fprintf(stdout,
+          "valiant-slot: %d heads judged, %d Valiant, %d minimal; after the first %d of each "
+          "input %d heads had two candidates, %d one and %d none; %d slots held dst_group at "
+          "a head, %d of them fetched again by the next head, %d times its first candidate\n",
+          n.judged, n.valiant, n.minimal, first_few, two, one, none, held_dst, refetched,
+          decided);
+  if (n.judged != 2 * per_input)
+    error("valiant-slot: %d of %d heads judged", n.judged, 2 * per_input);
+  if (two * 2 < counted)
+    error("valiant-slot: only %d of %d heads after the first few had two candidates", two,
+          counted);
+  if (n.valiant < per_input)
+    error("valiant-slot: only %d packets went Valiant", n.valiant);
+  if (held_dst < 40 || refetched < 30 || decided < 15)
+    error("valiant-slot: too few slots holding dst_group seen (%d held, %d fetched again, %d "
+          "decided the route)",
+          held_dst, refetched, decided);
+  if (h.valiant->late)
+    error("valiant-slot: %d writes or flits reached the model after their cycle", h.valiant->late);
+  set_remote_field(h, t.globals[0], 0);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Draws around GROUP_COUNT and SWITCH_ID writes
+// ----------------------------------------------------------------------------
+// Adaptive heads to group kSlotDst from the endpoint and the local input
+// arrive every one to four cycles, so the slots are costed by nearly every
+// head and fetched in the idle cycles between. In the middle of this traffic
+// GROUP_COUNT is written from 4 to 8 and back and SWITCH_ID from group 0 to 2
+// and back, and LFSR_SEED now and then. The draws of cycles A + 2 and A + 3
+// after a write accepted in cycle A still use the old GROUP_COUNT, and that
+// of A + 2 the old G. Every packet is judged against the model, and a packet
+// counts as compared in a window when a slot that it saw was filled by a draw
+// of cycles A to A + 4.
+struct DrawWindow {
+  uint64_t accepted;
+  uint16_t addr;
+  uint32_t data;
+};
+
+void test_draw_write(Harness& h) {
+  Topo t = config_slots(h, 4);
+  h.cfg.adapt.lfsr_seed = 0xace1;
+  h.cfg.adapt.reroute_timeout = 0;
+  h.valiant_on();
+  h.start([&] { h.program_adaptive(); });
+  set_remote_field(h, t.globals[0], 15);
+
+  // The scoreboard and the sources take a value from the cycle it is in
+  // force, so endpoint heads carry the G of their cycle as src_group.
+  std::vector<DrawWindow> windows;
+  std::vector<DrawWindow> pending;
+  h.write_accept_hooks.push_back([&](const Harness::RegWrite& w) {
+    if (w.addr != reg::kSwitchId && w.addr != reg::kGroupCount) return;
+    windows.push_back({w.accepted, w.addr, w.data});
+    pending.push_back({w.accepted, w.addr, w.data});
+  });
+  std::vector<int> inputs = {t.endpoints[0], t.locals[0]};
+  std::vector<uint64_t> next_at(inputs.size(), 0);
+  Tracker tr(h);
+  bool running = true;
+  h.hooks.push_back([&] {
+    for (auto it = pending.begin(); it != pending.end();) {
+      if (it->accepted + 2 > h.cycle + 1) {
+        ++it;
+        continue;
+      }
+      if (it->addr == reg::kSwitchId)
+        h.cfg.my_group = it->data & MR_SWITCH_ID_GROUP_MASK;
+      else
+        h.cfg.group_count = it->data & MR_GROUP_COUNT_MASK;
+      it = pending.erase(it);
+    }
+    if (running) {
+      for (size_t i = 0; i < inputs.size(); ++i) {
+        int in = inputs[i];
+        if (h.tx[in].queued() > 0 || h.cycle < next_at[i]) continue;
+        tr.send(in,
+                adaptive_packet(h, in, kSlotDst, h.rng.range(0, 1), h.rng.range(0, 1), false));
+        next_at[i] = h.cycle + uint64_t(h.rng.range(1, 4));
+      }
+    }
+    uint32_t group = h.valiant->group_in_force(h.cycle + 1);
+    for (auto& queue : h.tx[t.endpoints[0]].queue) {
+      for (TxPacket& p : queue) {
+        Header hd = Header::unpack(p.flits[0].header());
+        hd.src_group = group;
+        p.flits[0].set_header(hd.pack());
+      }
+    }
+  });
+
+  const int rounds = 40;
+  auto settle = [&] { h.run(uint64_t(h.rng.range(30, 120))); };
+  h.run(200);
+  for (int round = 0; round < rounds; ++round) {
+    h.write_ok(reg::kGroupCount, 8);
+    settle();
+    h.write_ok(reg::kGroupCount, 4);
+    settle();
+    h.write_ok(reg::kSwitchId, 2);
+    settle();
+    h.write_ok(reg::kSwitchId, 0);
+    settle();
+    if (round % 8 == 7) {
+      h.write_ok(reg::kLfsrSeed, round == 15 ? 0 : h.rng.u32() & 0xffff);
+      settle();
+    }
+  }
+  running = false;
+  h.drain();
+
+  // every packet against the model
+  SlotTally n;
+  int compared = 0, compared_valiant = 0, differs = 0;
+  int by_offset[5] = {};
+  for (auto& kv : tr.seen) {
+    const HeadDraws* r = judge_head(h, "draw-write", kv.first, kv.second, n);
+    if (!r) continue;
+    bool in_window = false, plain = false;
+    for (int j = 0; j < 2; ++j) {
+      const Slot& s = r->slots[size_t(j)];
+      if (!s.full) continue;
+      for (const DrawWindow& w : windows) {
+        if (s.drawn < w.accepted || s.drawn > w.accepted + 4) continue;
+        in_window = true;
+        ++by_offset[s.drawn - w.accepted];
+        const Draw* d = h.valiant->draw(s.drawn);
+        if (d && d->plain_differs()) plain = true;
+      }
+    }
+    if (!in_window) continue;
+    ++compared;
+    if (kv.second.valiant) ++compared_valiant;
+    if (plain) ++differs;
+  }
+  fprintf(stdout,
+          "draw-write: %zu windows, %d heads judged (%d Valiant, %d minimal), %d saw a slot "
+          "filled in a window (%d of them Valiant), %d a draw that the values of its own "
+          "cycle would have changed; slots by cycle A to A + 4: %d %d %d %d %d\n",
+          windows.size(), n.judged, n.valiant, n.minimal, compared, compared_valiant, differs,
+          by_offset[0], by_offset[1], by_offset[2], by_offset[3], by_offset[4]);
+  if (windows.size() != size_t(4 * rounds))
+    error("draw-write: %zu writes seen, %d made", windows.size(), 4 * rounds);
+  if (n.judged != int(tr.seen.size()))
+    error("draw-write: %d of %zu heads judged", n.judged, tr.seen.size());
+  if (compared_valiant < 100 || differs < 20 || by_offset[2] < 10 || by_offset[3] < 10)
+    error("draw-write: too few packets compared in the windows (%d Valiant, %d with a changed "
+          "draw, %d and %d from A + 2 and A + 3)",
+          compared_valiant, differs, by_offset[2], by_offset[3]);
+  if (h.valiant->late)
+    error("draw-write: %d writes or flits reached the model after their cycle", h.valiant->late);
+  set_remote_field(h, t.globals[0], 0);
   h.finish();
 }
 

@@ -90,6 +90,8 @@ void test_csr_mask(Harness& h);
 void test_probe_vcs(Harness& h);
 void test_reset_pulse(Harness& h);
 void test_link_advert(Harness& h);
+void test_valiant_slot(Harness& h);
+void test_draw_write(Harness& h);
 
 namespace {
 
@@ -180,6 +182,8 @@ const Entry kTests[] = {
     {"probe-vcs", test_probe_vcs},
     {"reset-pulse", test_reset_pulse},
     {"link-advert", test_link_advert},
+    {"valiant-slot", test_valiant_slot},
+    {"draw-write", test_draw_write},
 };
 
 }  // namespace
