@@ -747,9 +747,11 @@ local hop                     top2-adapt-once,          head that is revised, no
                               scoreboard                ordered or above L0 on a local input, or
                                                         nonminimal on an endpoint input, leaves
                                                         off the route its fields name
-Valiant group from the LFSR,  top2-valiant-draw, every  inter_group is G, dst_group or not below
-never the source or           adaptive entry            GROUP_COUNT, or a packet goes Valiant
-destination group                                       with fewer than 3 groups
+Valiant group from the LFSR,  top2-valiant-draw,        inter_group is G, dst_group or not below
+never the source or           top2-valiant-slot,        GROUP_COUNT, a packet goes Valiant with
+destination group             top2-draw-write, every    fewer than 3 groups, or a head does not
+                              adaptive entry            take the first candidate of the slots
+                                                        that the model gives it (section 2.12)
 Ordered packets on the        top2-ordered-adaptive,    An ordered packet leaves on a Valiant
 deterministic minimal route   top2-adapt-once,          route or another port, or overtakes an
                               scoreboard                earlier packet of its flow and input VC
@@ -812,9 +814,10 @@ Corner: credit returned in    top2-credit-race,         A probe takes other than
 the cycle one is consumed at  top2-credit-shared,       after the return is swept over 41
 zero                          top2-credit-cross,        cycles, reached by c_credit_zero_race
                               top2-credit-pool
-Corner: Valiant selector      top2-valiant-draw         inter_group is G or dst_group, reached
-draws the source or                                     by c_draw_source and c_draw_destination
-destination group
+Corner: Valiant selector      top2-valiant-draw,        inter_group is G or dst_group, reached
+draws the source or           top2-valiant-slot,        by c_draw_source and c_draw_destination,
+destination group             top2-draw-write           or a slot that holds dst_group or the new
+                                                        G is not fetched again (section 2.12)
 Target: zero-load latency at  make perf-latency,        Longest head in to head out above 24
 most 24 cycles                top2-perf-latency         cycles
 Target: uniform random        make perf-uniform,        Accepted throughput below 0.90
@@ -1826,6 +1829,82 @@ build-td2, top2-reset-pulse and top2-link-advert. For the testbench change,
 top2-smoke, top2-core-reset, top2-reset-busy, top2-reset-axi,
 top2-reset-refill and the two link-edge tests passed seed 1 with
 ``dv/tb/run.sh``. The other entries and coverage were not run for them.
+
+2.12 Valiant draws and slots
+----------------------------
+
+The reference model also follows the Valiant draws of the Interface
+Specification, section 5.7 (``ValiantModel`` in ``dv/tb/model.h``). The
+harness feeds it from the pins: every register write with the cycle in
+which it is accepted and its response, and every flit taken on an input
+link. From these the model keeps the register values in force in each cycle
+(sections 7.1 and 7.2), the LFSR state S(t) from the reset or the last
+LFSR_SEED write, the draw of each cycle with GROUP_COUNT of cycle t - 2 and
+G of cycle t - 1, and the two slots of each input with their fetches, costs
+and slot tests. It records, for each head, the slots that the head saw and
+its Valiant candidates in slot order. Truncations are not followed, so an
+input that takes a head on a VC with an open packet is left unknown. The
+model reads no metric, so the tests set every candidate on one port with
+one hop count. Slot 0 then wins every tie, and the minimal port at field 15
+costs more than any candidate, so a head with a candidate must go Valiant
+through the first one and a head without one must stay minimal.
+
+The model self-test checks the LFSR period of 65,535 steps, the seed in
+cycles R + 1 and A + 3 (a seed of 0 loading as 1), the rule that every group
+other than G is drawn within 17 (GROUP_COUNT - 1) cycles for GROUP_COUNT 3,
+4, 8, 37 and 512, the draws of design review case C4 and the slot rules on
+a small switch. The two entries are listed in the following table. Both
+run at TILE_DIM 2, with group 1 on the first global port at field 15 and
+every other group on the second global port.
+
+=======================  ==================================  ===================================
+Entry                    Stimulus                            Fails on
+=======================  ==================================  ===================================
+top2-valiant-slot        GROUP_COUNT 8 and G 0, the LFSR     A Valiant group that is not a
+                         from its reset seed. 300 adaptive   candidate or not the first one, a
+                         heads to group 1 from the endpoint  head with a candidate that stays
+                         input and 300 from the local input  minimal, fewer than half of the
+                         at level 0, 0 to 2 payload flits    heads after the first four of an
+                         and 1 to 9 cycles between packets   input with two candidates, or fewer
+                                                             than 40 slots seen holding group 1
+top2-draw-write          Adaptive heads to group 1 from the  As top2-valiant-slot, or fewer than
+                         same inputs every 1 to 4 cycles,    100 Valiant packets that saw a slot
+                         while GROUP_COUNT is written from   filled by a draw of cycles A to
+                         4 to 8 and back and SWITCH_ID from  A + 4 after a write accepted in
+                         group 0 to 2 and back, 40 times     cycle A, fewer than 20 packets that
+                         each, with an LFSR_SEED write       saw a draw that the values of its
+                         (once 0) every 8 rounds. Endpoint   own cycle would change, or fewer
+                         heads carry the G of their cycle    than 10 slots from A + 2 or A + 3
+=======================  ==================================  ===================================
+
+Both entries were run with ``dv/tb/run.sh`` on the RTL of this release,
+with seeds 1 to 8, and passed every time. Their results are listed in the
+following table.
+
+=======================  ======  ================================================
+Entry                    Result  Seen with seeds 1 to 8
+=======================  ======  ================================================
+top2-valiant-slot        Pass    All 600 heads Valiant through their first
+                                 candidate, 396 to 435 of 592 heads with two
+                                 candidates, 157 to 197 slots holding group 1
+                                 at a head, 124 to 145 of them fetched again by
+                                 the next head
+top2-draw-write          Pass    7,094 to 7,640 heads, of which 79 to 124 with
+                                 no candidate stayed minimal and all others
+                                 went through their first candidate, 577 to 674
+                                 Valiant packets with a slot from a window and
+                                 167 to 202 packets with a draw that differs
+                                 from that of the values of its own cycle
+=======================  ======  ================================================
+
+Each entry was shown to fail with a changed model, and the changes were not
+kept. top2-valiant-slot failed (114 errors, seed 1) when a slot that holds
+dst_group is not costed, and also when the reset seed is loaded one cycle
+late. top2-draw-write failed (361 errors, seed 1) when the draws from cycle
+7,000 on take every value of their own cycle, and also when a seed is loaded
+in A + 4. top2-valiant-draw, top2-adapt-valiant-pick, top2-adaptive-swap
+and the model self-test passed with seed 1 after the harness change. The
+other entries, coverage and the mutants were not run for this change.
 
 3 Full-size runs
 ================
