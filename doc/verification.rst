@@ -1902,9 +1902,12 @@ kept. top2-valiant-slot failed (114 errors, seed 1) when a slot that holds
 dst_group is not costed, and also when the reset seed is loaded one cycle
 late. top2-draw-write failed (361 errors, seed 1) when the draws from cycle
 7,000 on take every value of their own cycle, and also when a seed is loaded
-in A + 4. top2-valiant-draw, top2-adapt-valiant-pick, top2-adaptive-swap
-and the model self-test passed with seed 1 after the harness change. The
-other entries, coverage and the mutants were not run for this change.
+in A + 4. After the harness change a ``TEST_FILTER`` run of
+``scripts/run_tests.sh`` with JOBS 2 passed build-td2, tb-model, the 22
+entries of the adaptive routing group of the test list (the two new ones
+among them) and top2-csr-same-cycle and top2-csr-channels, which drive the
+AXI4-Lite pins themselves. The other entries, coverage and the mutants were
+not run for this change.
 
 3 Full-size runs
 ================
