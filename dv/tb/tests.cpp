@@ -91,6 +91,8 @@ void test_probe_vcs(Harness& h);
 void test_reset_pulse(Harness& h);
 void test_link_advert(Harness& h);
 void test_trunc_eight(Harness& h);
+void test_valiant_slot(Harness& h);
+void test_draw_write(Harness& h);
 
 namespace {
 
@@ -182,6 +184,8 @@ const Entry kTests[] = {
     {"reset-pulse", test_reset_pulse},
     {"link-advert", test_link_advert},
     {"trunc-eight", test_trunc_eight},
+    {"valiant-slot", test_valiant_slot},
+    {"draw-write", test_draw_write},
 };
 
 }  // namespace
