@@ -718,8 +718,14 @@ state what the RTL does.
        value from cycle A + 4. Section 5.7 gives the cycle of each value a
        draw uses and limits "never G" to draws other than that of A + 2
        after a SWITCH_ID write.
-     - No test covers it yet. No test compares inter_group with a model in
-       the cycles after a GROUP_COUNT or SWITCH_ID write.
+     - top2-draw-write compares the inter_group of every Valiant packet
+       with a model of the draws of sections 5.7 and 7.2, while GROUP_COUNT
+       is written from 4 to 8 and back and SWITCH_ID from group 0 to 2 and
+       back, 40 times each in mid-traffic. With seeds 1 to 8, 577 to 674
+       Valiant packets per run took a group from a slot filled by a draw of
+       cycles A to A + 4, and 167 to 202 heads depended on a draw that the
+       values of their own cycle would have changed. The model self-test
+       (tb-model) checks both cases of this row.
 
 The metric bus per tile row was found clean. The bus only moves the wiring
 of row bank r from mr_cong to mr_top, and every input still reads a flop of
