@@ -367,18 +367,18 @@ Coverage              coverage                            5400 s  the five unit
                                                                   entries
 Lint and elaboration  lint, elab                          3600 s
 Reference model       tb-model                            300 s
-TILE_DIM 2            59 top-level tests                  600 s   build-td2
+TILE_DIM 2            60 top-level tests                  600 s   build-td2
                                                                   (needs)
-TILE_DIM 2, adaptive  20 adaptive routing and             600 s   build-td2
+TILE_DIM 2, adaptive  22 adaptive routing and             600 s   build-td2
                       congestion tests                            (needs)
 TILE_DIM 2, register  7 register port collision tests,    600 s   build-td2
 port                  credit-edge, event-burst and                (needs)
                       gnt-cap-range
 ====================  ==================================  ======  ===============
 
-The 101 entries lint and elaborate the design (section 8), run the five unit
+The 104 entries lint and elaborate the design (section 8), run the five unit
 testbenches and the reference model self-test, and build the top-level
-testbench at TILE_DIM 2 for its 89 tests. These are directed and random, with
+testbench at TILE_DIM 2 for its 92 tests. These are directed and random, with
 errors, backpressure and resets under traffic, and include seed variants of
 random, in-down, out-down, credit-cross, credit-shared and window-mix. The
 request window is stressed by top2-hold-window, top2-window-target,
