@@ -154,7 +154,10 @@ void Sender::drive(PortDrive& d, bool core_up) {
   sb_->flit_sent(port_, f);
   ++flits_sent;
   ++p.sent;
-  if (p.pause_at >= 0 && p.sent == p.pause_at + 1) resume_[vc] = g_cycle + 1 + uint64_t(p.pause_len);
+  if (p.pause_at >= 0 && p.sent == p.pause_at + 1)
+    resume_[vc] = g_cycle + 1 + uint64_t(p.pause_len);
+  else if (p.spread > 0 && p.sent <= p.pause_at)
+    resume_[vc] = g_cycle + 1 + uint64_t(p.spread);
   if (p.sent == int(p.flits.size())) {
     sb_->packet_sent(p, port_, false);
     active_[vc] = false;

@@ -32,9 +32,10 @@ struct TxPacket {
   int open_end = kLenShort;
   // Rewrites the expectation once the packet has been sent.
   std::function<void(Expect&, int sent)> custom;
-  // idle cycles on this VC after flit pause_at
+  // idle cycles on this VC after flit pause_at, and after each flit before it
   int pause_at = -1;
   int pause_len = 0;
+  int spread = 0;
   int sent = 0;
 };
 

@@ -91,6 +91,7 @@ void test_probe_vcs(Harness& h);
 void test_reset_pulse(Harness& h);
 void test_link_advert(Harness& h);
 void test_trunc_eight(Harness& h);
+void test_trunc_granted(Harness& h);
 void test_valiant_slot(Harness& h);
 void test_draw_write(Harness& h);
 
@@ -184,6 +185,7 @@ const Entry kTests[] = {
     {"reset-pulse", test_reset_pulse},
     {"link-advert", test_link_advert},
     {"trunc-eight", test_trunc_eight},
+    {"trunc-granted", test_trunc_granted},
     {"valiant-slot", test_valiant_slot},
     {"draw-write", test_draw_write},
 };
