@@ -367,7 +367,7 @@ Coverage              coverage                            5400 s  the five unit
                                                                   entries
 Lint and elaboration  lint, elab                          3600 s
 Reference model       tb-model                            300 s
-TILE_DIM 2            60 top-level tests                  600 s   build-td2
+TILE_DIM 2            61 top-level tests                  600 s   build-td2
                                                                   (needs)
 TILE_DIM 2, adaptive  22 adaptive routing and             600 s   build-td2
                       congestion tests                            (needs)
@@ -376,9 +376,9 @@ port                  credit-edge, event-burst and                (needs)
                       gnt-cap-range
 ====================  ==================================  ======  ===============
 
-The 104 entries lint and elaborate the design (section 8), run the five unit
+The 105 entries lint and elaborate the design (section 8), run the five unit
 testbenches and the reference model self-test, and build the top-level
-testbench at TILE_DIM 2 for its 92 tests. These are directed and random, with
+testbench at TILE_DIM 2 for its 93 tests. These are directed and random, with
 errors, backpressure and resets under traffic, and include seed variants of
 random, in-down, out-down, credit-cross, credit-shared and window-mix. The
 request window is stressed by top2-hold-window, top2-window-target,
@@ -898,12 +898,31 @@ The following limits remain.
   - While a test marks a bank swap as near, every head may be routed by
     either bank.
 
-- The first case of the Interface Specification, section 6, may not hold
-  for a packet with several stored flits that is granted just before T. Its
-  head is offered by T, but its last stored flit can still be unread when
-  the truncation is carried out, and the rule ahead of the two cases then
-  makes that flit the tail. This possible gap was found by reading the
-  section only, and no test covers the case.
+- top2-trunc-granted covers packets with several stored flits that are
+  granted around an input link fall (the Interface Specification, section
+  6). Local input 0 holds open packets of 2 to 8 stored flits with no tail,
+  on one VC or on several. Each packet uses an output reserve of its own,
+  which holds no credits until the n credits of the whole packet arrive in
+  cycle T + d, with d swept from -24 to 10, and link_up falls in T. Of 420
+  rounds, 245 take every pair of d and stored flits on one VC, 70 spread the
+  stored flits of one VC over 20 to 30 cycles with the last 1 to 3 cycles
+  before T, and 105 use a random set of 2 to 8 VCs. out_ready stays high,
+  falls in a window around T, or is low at random. The test fails when a
+  packet does not leave exactly once on the model's port, VC and reserve
+  with its stored flits in order, when a head offered by T lacks an added
+  tail of zero data with err, when a packet whose credits arrive no earlier
+  than the later of T + 2 and C + 1 does not end on its last stored flit
+  with err, when the TRUNC_DOWN entries, CNT_ERRORS or ERRLOG_STATUS differ
+  from section 7.4, when the advertisement after link-up differs from R
+  and S, or when a probe one flit larger than the charge left in the
+  reserve leaves before one more credit arrives. With seeds 1 to 3 it
+  passed, with 120 to 125 heads offered by T (40 to 50 of them with the
+  last stored flit taken 1 to 3 cycles before T), 169 to 181 packets of the
+  second case and 523 to 549 packets between the two cases. The gap that
+  reading had suggested for the first case, a head offered by T whose last
+  stored flit is still unread when the truncation is carried out, did not
+  show. A head left at least 12 cycles after its credits arrived, so the
+  first case needs credits by T - 12.
 
 The new entries were run with ``dv/tb/run.sh 2 TEST SEED`` for seeds 1 to
 3, and all passed. ``make test`` with TEST_FILTER ``^top2-`` and JOBS 3

@@ -102,7 +102,6 @@ for this release (the Implementation document, sections 2.5 to 2.10).
 |---|---|
 | Uniform throughput falls with a low GNT_CAP | Software that sets GNT_CAP below about 40 gives up throughput (the Verification document, section 3). |
 | Hot-spot wait with GNT_CAP above 54 not measured at full size | top2-hotspot-cap holds its bound in CI, but make perf-hotspot-cap and top4-hotspot-cap have not been run (the Verification document, section 3). |
-| Truncated tail of a packet granted just before a link fall | No test covers a packet of several stored flits granted just before T (the Verification document, section 2.6). Eight VCs truncated together are tested by top2-trunc-eight. |
 | Request window over its cell budget | The window has 84,999 cells before ABC against 50,000, because its counts, compares and pair rules are kept per entry (the Implementation document, section 1.4). |
 | Full-size lint and elaboration are split | Verilator and Yosys each need more than 24 GB for the whole top at TILE_DIM 8, so there only slang reads the whole top (the Verification document, section 8). |
 | Order check skips moved packets | A move looks like a Valiant choice at the head, so the order of a pair is not checked when the older packet leaves Valiant more than REROUTE_TIMEOUT cycles after entering (the Verification document, section 2.6). |
