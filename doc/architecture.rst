@@ -325,16 +325,17 @@ Every input VC has a window of its WINDOW_K (8) oldest packets that have not
 been dispatched or dropped. A window entry is named by its tag, the input VC
 in the upper three bits and the place in the lower three. A packet enters at
 the first free place of its VC, at most one packet per cycle for the whole
-input. A routed window packet requests once, at the earliest in the cycle
-after it enters the window, gets its route result or is moved to its
-alternate. Requests leave one per cycle under two rules that
+input. A routed window packet is chosen to request once, at the earliest in
+the cycle after it enters the window, gets its route result or is moved to
+its alternate, and its request is on the request bus two cycles after the
+choice (section 3.1.3). Requests leave one per cycle under two rules that
 keep order and slot room. A packet may not request while an older packet of
 the same input VC for the same output and output VC has not requested. A
 packet may not request while four packets of this input for the same output
 and output VC are requested and neither granted nor denied, because a tile
-slot holds four requests. The count includes the request on the bus, so
-requests for one target may leave in consecutive cycles. A grant stops
-counting in the cycle it is on gnt.
+slot holds four requests. The count includes the request chosen in the
+cycle before, so requests for one target may be chosen in consecutive
+cycles. A grant stops counting in the cycle it is on gnt.
 
 A single flow of 1-flit packets sets these depths. Because a lane is granted
 at most every four cycles (section 3.2), half a packet per cycle needs a
@@ -342,7 +343,11 @@ two-request grant every four cycles. The slot must hold both requests when
 the allocator looks at the lane and receive the next two before the next
 look, which takes four entries. The window sees a grant one cycle after the
 slot, and the grant leaves the count in that cycle. Counted one cycle later,
-it would hold back the requests for the next two-request grant. A window
+it would hold back the requests for the next two-request grant. For a lane
+seen by the allocator in cycle L, the input sees the grant in L + 3, chooses
+the next two requests in L + 4 and L + 5 and puts them on the bus in L + 6
+and L + 7, so the look in L + 8 finds the first on the lane and the second
+present (section 2.4), with no cycle to spare. A window
 place turns over in about ten cycles at this rate (fill, request, the wait
 for a two-request grant, dispatch and refill), and half a packet per cycle
 therefore needs more than four places. WINDOW_K is 8 because the tag holds
@@ -369,9 +374,10 @@ route_q         25     Route without the alternate (mr_route_t), in_vc
 slot_q          9      Head slot
 length_q        4      Payload length
 age_q           10     Age (section 5)
-wait_q          16     Cycles since the request, or before the request the
-                       cycles in a row that the target count held the
-                       entry back, held while expire_q is set
+wait_q          16     Cycles since the issue cycle of the request
+                       (3.1.3), or before the request the cycles in a row
+                       that the target count held the entry back, held
+                       while expire_q is set
 count_q         3      Target count or rank (section 3.1.2)
 moving_q        1      Denied or held back too long, waiting for its
                        alternate route
@@ -382,31 +388,43 @@ older_q         28     Per input VC, one bit per pair of places, set when
 same_q          28     Per input VC, one bit per pair of places, set when
                        both routed places have the same target (3.1.3)
 turn_q          3      Per row buffer, the input VC served next (3.4)
+win_q           8      Per input, the tag of the chosen request or cancel,
+                       with a valid and a cancel bit (3.1.3)
+choice_q        8      Per input, the tag of the packet chosen for the read
+                       engine, with a valid and a drop bit (3.4)
 ==============  =====  =====================================================
 
 3.1.2 Target counts
 ~~~~~~~~~~~~~~~~~~~
 
 A target is an (output, output VC) pair. Requests of one input for one
-target are pending from the cycle they are on the request bus until a grant
-or denial names them on gnt. A cancel on the bus is no request and changes
-no count. requested_q is set in the cycle the request is on the bus. An
-entry's count_q has one of two meanings.
+target are pending from their issue cycle (section 3.1.3), one cycle before
+they are on the request bus, until a grant or denial names them on gnt. A
+cancel is no request and changes no count. requested_q is set at the end of
+the issue cycle, so it is first seen in the cycle the request is on the bus.
+An entry's count_q has one of two meanings.
 
 - For an entry that has not requested, it is the number of pending requests
-  of its target, not counting a request that is on the bus in this cycle.
-  The entry may request when count_q, plus one if the request on the bus has
-  the same target, is below REQ_SLOT_DEPTH.
+  of its target, not counting the request in its issue cycle. The entry may
+  request when count_q, plus one if the request in its issue cycle has the
+  same target, is below REQ_SLOT_DEPTH.
 - For an entry that has requested and is neither granted nor denied, it is
   the entry's rank, the number of pending requests of its target that went
-  out before it. The value at the request is the count above, less the
-  requests answered in that cycle, so no compare is made at the request.
+  out before it. The value at the end of the issue cycle is the count above,
+  less the requests answered in that cycle, so no compare is made at the
+  request.
+
+mr_ibuf_window_count takes the issued request from win_q, whose tag it
+decodes itself, and reads its target from entry_target at that tag. It also
+decodes gnt itself rather than taking the answered entries from
+mr_ibuf_window_ctrl, so that the grant path to count_q and to the promote
+flag stays within one part.
 
 A route is compared with the stored routes of all 64 entries only when it
 becomes the entry's target. The compare counts the pending requests of that
 target that are not answered in the cycle of the compare and sets count_q.
 The compare takes the state of its own cycle, so it counts a request that is
-on the bus in that cycle and leaves out the requests that gnt names in it.
+in its issue cycle and leaves out the requests that gnt names in it.
 Its result replaces the update below for that cycle. It is made in the
 cycles listed below, and the entry may request from the next cycle.
 
@@ -424,15 +442,15 @@ alternate of a move comes from the same read port, so these two events never
 fall in one cycle and share one compare. A route result has a compare of its
 own.
 
-Between compares count_q is kept up to date from the request bus and gnt.
-It rises by one when a request of the same target is on the bus and the
-entry has not requested. It falls when gnt of the entry's output column
+Between compares count_q is kept up to date from win_q and gnt. It rises by
+one when a request of the same target is in its issue cycle and the entry
+has not requested. It falls when gnt of the entry's output column
 names requests of its target. An entry that has not requested counts every
 named request. A requested entry counts only named requests of a lower rank,
 so the ranks of the pending requests of a target stay 0 to n - 1 in request
-order. The request on the bus and gnt are taken in the cycle they appear and act on
-count_q from the next cycle. A grant on gnt in cycle g therefore lets a
-request of its target be chosen in g + 1 and be on the bus in g + 2, which
+order. The issued request and gnt are taken in the cycle they appear and act
+on count_q from the next cycle. A grant on gnt in cycle g therefore lets a
+request of its target be chosen in g + 1 and be on the bus in g + 3, which
 is the timing of the single flow above. Each column grant concerns one slot,
 so the two tags of one message have the same target, and tag0 is the
 earlier request, with a rank one below that of tag1.
@@ -440,32 +458,74 @@ earlier request, with a rank one below that of tag1.
 3.1.3 Request choice
 ~~~~~~~~~~~~~~~~~~~~
 
-A routed entry that is not dropped, has not requested and is not waiting
-for its alternate is a candidate when the rules below allow it.
+The choice is made in one cycle and registered as a tag, and the request
+fields are read from that tag in the next cycle, the issue cycle. The steps
+of one request are listed in the following table.
 
-- No older entry of its input VC that has not requested has the same
-  target. same_q holds the result of the target compare for each of the 28
-  pairs of places of a VC, and older_q gives the order. A pair is written
-  in the cycle one of its places takes a route, from the compares of
-  section 3.1.2, and when both take a route in that cycle (one from a
-  result, one from the descriptor RAM) the two new targets are compared. A
-  place that enters without its route leaves its pairs unchanged until its
-  result arrives, which is allowed because the rule looks only at routed
-  entries. Route
-  results return in head order and the fill passes over a packet whose
-  result is still due, so an older entry of a VC is always routed before a
-  younger one and every candidate is compared with all older ones. An older
-  entry of the VC that waits for its alternate (moving_q) holds back every
-  younger entry of the VC, because its new target is not known yet.
-- count_q, with the request on the bus, is below REQ_SLOT_DEPTH.
+======  =====================================================================
+Cycle   Step
+======  =====================================================================
+t       mr_ibuf_window_pick chooses among the candidates and registers the
+        tag of the winner in win_q, with a valid bit and a cancel bit
+t + 1   Issue cycle. mr_ibuf_window_entry reads the request fields at the
+        tag, mr_ibuf_window_ctrl loads them into the request register and
+        sets requested_q (cancel_q for a cancel), and the wait and the age
+        of the entry restart. mr_ibuf_window_count counts the request.
+        The next choice is made
+t + 2   The request is on the request bus, and requested_q is seen set
+======  =====================================================================
+
+In its issue cycle the entry counts as requested for every rule of the
+window. It is no candidate, it holds back no younger entry of its VC under
+the order rule below, its own count does not hold it back and its wait does
+not count toward a move without a request (section 3.5). For the counts of
+the other entries of its target it is pending (section 3.1.2). A choice
+therefore never names the entry of the issue cycle again, and requests still
+leave one per cycle.
+
+A routed entry that is not dropped, has not requested, is not in its issue
+cycle and is not waiting for its alternate is a candidate when the rules
+below allow it.
+
+- No older entry of its input VC that has not requested and is not in its
+  issue cycle has the same target. same_q holds the result of the target
+  compare for each of the 28 pairs of places of a VC, and older_q gives the
+  order. A pair is written in the cycle one of its places takes a route,
+  from the compares of section 3.1.2, and when both take a route in that
+  cycle (one from a result, one from the descriptor RAM) the two new
+  targets are compared. A place that enters without its route leaves its
+  pairs unchanged until its result arrives, which is allowed because the
+  rule looks only at routed entries. Route results return in head order
+  and the fill passes over a packet whose result is still due, so an older
+  entry of a VC is always routed before a younger one and every candidate
+  is compared with all older ones. An older entry of the VC that waits for
+  its alternate (moving_q) holds back every younger entry of the VC,
+  because its new target is not known yet.
+- count_q, with the request in its issue cycle, is below REQ_SLOT_DEPTH.
 - The ordered hold of its input VC and bank (section 3.6) is clear, or the
   packet is not ordered.
 
 Each input VC offers its oldest candidate by older_q. Among the eight VC
 offers the one with the largest age_q wins, round-robin among equal ages
 (mr_age_arb). A cancel (section 3.5) takes the bus ahead of any request and
-is chosen the same way among the expired requests. The winner is registered
-onto the request bus in the next cycle.
+is chosen the same way among the expired requests, other than that of the
+issue cycle.
+
+mr_ibuf_window_ctrl forms two candidate sets, the requests without the count
+rule and the cancels, and mr_ibuf_window_count forms the count rule
+(slot_ok). mr_ibuf_window_pick takes the cancels when there is one and
+otherwise the requests that slot_ok allows, so both candidate sets end at
+win_q and no part takes the winner back in the cycle of the choice.
+
+A cancel in win_q is dropped in its issue cycle when its entry was granted
+in the cycle of the choice or is granted in the issue cycle, and the request
+bus then stays idle for that cycle. The tile would ignore such a cancel
+(section 3.5), but the drop keeps cancel_q off granted entries.
+
+The request register costs one cycle of request latency. A route result in
+cycle r puts its request on the bus in cycle r + 3 at the earliest, one
+cycle later than a winner registered onto the bus directly, and the
+zero-load latency of section 4 takes the cycle.
 
 Before this structure the window kept one entry order for all VCs and sent
 the oldest entry first. Keeping that order takes a 64 x 64 matrix and the
@@ -478,10 +538,11 @@ VC starves.
 ~~~~~~~~~~~
 
 Reset returns every register of the window to a fixed value, with every
-entry empty, no request on the bus, no move in flight and the row buffer
-room counters at ROW_BUF_FLITS. The tiles, the read engine
-and the route pipeline of the input are reset with it, so no grant, cancel
-or result of the traffic before the reset reaches the window afterwards. A
+entry empty, win_q and choice_q empty, no request on the bus, no move in
+flight and the row buffer room counters at ROW_BUF_FLITS. The tiles, the
+read engine and the route pipeline of the input are reset with it, so no
+grant, cancel or result of the traffic before the reset reaches the window
+afterwards. A
 packet may enter in the first cycle after reset, and its compare then finds
 no pending request.
 
@@ -490,33 +551,207 @@ no pending request.
 
 mr_ibuf_window contains only the instances of its parts and the wiring
 between them, so that each part can be laid out alone (the Implementation
-document, section 2.8). The parts are listed in the following table.
+document, section 2.8). Every path between two parts starts at a flop of
+the sending part or ends at a flop of the receiving part (section 3.1.6).
+The parts and the registers at which their boundary paths start or end are
+listed in the following table.
 
-====================  ======================================================
-Module                Content
-====================  ======================================================
-mr_ibuf_window_entry  slot_q, length_q and route_q, the fields of every entry
-                      read from them, the request fields of the winning VC,
-                      and the reads of the sent and moved packets and of the
-                      room reservation
-mr_ibuf_window_fit    Room compare of every entry against the next room of
-                      its row buffer, room_fit_q
-mr_ibuf_window_ctrl   The other entry registers of section 3.1.1 except
-                      count_q and turn_q, the grant intake, the order rule,
-                      the request register and the move read
-mr_ibuf_window_count  count_q, the target compares and the count updates
-                      (section 3.1.2)
-mr_ibuf_window_pick   Oldest candidate of each VC and the VC arbiter
-                      (section 3.1.3)
-mr_ibuf_window_send   Dispatch choice, fast start and turn_q (section 3.4)
-mr_ibuf_room          Row buffer room counters
-====================  ======================================================
+====================  ===============================  ==========================
+Module                Content                          Registered at the boundary
+====================  ===============================  ==========================
+mr_ibuf_window_entry  slot_q, length_q and route_q,    Entry fields leave from
+                      the fields of every entry read   route_q, slot_q and
+                      from them, the request fields    length_q. The reads at a
+                      at the tag of win_q, the reads   tag end at the request
+                      of the chosen and moved packets  register, the room
+                      and of the room reservation      counters or outside
+mr_ibuf_window_fit    Room counters (mr_ibuf_room,     room_fit_q and the
+                      instantiated here), room         landing reservation
+                      compare of every entry against   leave from flops.
+                      the next room of its row         room_fit_next ends at
+                      buffer, room_fit_q               choice_q
+mr_ibuf_window_ctrl   The other entry registers of     Entry flags, older_q and
+                      section 3.1.1 except count_q,    age_q leave from flops.
+                      win_q, choice_q and turn_q, the  Its candidate sets end at
+                      grant intake, the order rule,    win_q and choice_q, and
+                      the request register and the     every input from another
+                      move read                        part ends at its flops
+mr_ibuf_window_count  count_q, the target compares,    slot_ok ends at win_q,
+                      its own grant decode and the     the other outputs at
+                      count updates (section 3.1.2)    flops of
+                                                       mr_ibuf_window_ctrl
+mr_ibuf_window_pick   Oldest candidate of each VC,     win_q. Every output
+                      the VC arbiter and win_q         leaves from it and every
+                      (section 3.1.3)                  input ends at it
+mr_ibuf_window_send   Dispatch choice, fast start,     choice_q. Every output
+                      choice_q and turn_q (section     leaves from it and every
+                      3.4)                             input ends at it
+====================  ===============================  ==========================
 
-Many paths of one cycle cross from one part to another, such as a grant
-through the intake of mr_ibuf_window_ctrl, the count update of
-mr_ibuf_window_count and its promote flag back to age_q. A register keeps
-its name in the part that holds it, and the bound checkers reach it through
-the instance (for example u_window.u_ctrl.valid_q).
+mr_ibuf_room sits in mr_ibuf_window_fit because its next room feeds the
+compare of every entry in the same cycle, and a room return seen on
+room_ret in cycle t must reach choice_q in that cycle to keep the room loop
+of section 2.3. A register keeps its name in the part that holds it, and the
+bound checkers reach it through the instance (for example
+u_window.u_ctrl.valid_q and u_window.u_fit.u_room.room_q).
+
+3.1.6 Registered boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every signal between two parts of the window is listed in the following
+table with the flop at which it starts in the sending part or ends in the
+receiving part. A signal that starts at a flop may pass logic of the sending
+part that takes no input of that part. ``scripts/window_paths.sh`` checks
+the rule on the gate netlist of the window at full size and also checks that
+mr_ibuf_window_send has no path without a flop from an input to an output.
+
+================================================  =====  =====  ==========================================
+Signal                                            From   To     Flop
+================================================  =====  =====  ==========================================
+entry_valid, entry_routed, entry_requested,       ctrl   count  Starts at valid_q, routed_q, requested_q,
+entry_granted, move_hit                                         granted_q and the move read register
+entry_target                                      entry  count  Starts at route_q
+route_hit, enter_hit                              entry  count  Ends at count_q
+win_q (tag, valid, cancel)                        pick   count  Starts at win_q
+slot_ok                                           count  pick   Ends at win_q
+slot_ok                                           count  ctrl   Ends at wait_q, expire_q and moving_q
+held, promote                                     count  ctrl   Ends at age_q
+desc_same, result_same                            count  ctrl   Ends at same_q
+entry_col, entry_drop, entry_has_alt,             entry  ctrl   Starts at route_q
+entry_ordered, entry_bank
+route_hit, desc_target                            entry  ctrl   Ends at routed_q and same_q
+move_revises                                      entry  ctrl   Ends at the move_revised register
+Request fields at the tag of win_q                entry  ctrl   Ends at the request register
+win_q (tag, valid, cancel)                        pick   ctrl   Starts at win_q
+win_q (tag)                                       pick   entry  Starts at win_q
+Request candidates, cancel candidates             ctrl   pick   Ends at win_q
+older_q, age_q                                    ctrl   pick   Starts at older_q and age_q
+entry_valid, entry_routed, move_hit, read_entry   ctrl   entry  Starts at valid_q, routed_q, moving_q,
+                                                                last_read_q and the move read register
+granted_live, older_q                             ctrl   send   Starts at valid_q, granted_q, the grant
+                                                                drop flags and older_q
+drop_cand, granted_new                            ctrl   send   Ends at choice_q
+choice_q (tag, valid, drop)                       send   ctrl   Starts at choice_q
+choice_q (tag, valid, drop)                       send   entry  Starts at choice_q
+entry_buf, entry_length                           entry  fit    Starts at route_q and length_q
+Room reservation (valid, buffer, length)          entry  fit    Ends at the landing register of
+                                                                mr_ibuf_room
+entry_class, entry_buf                            entry  send   Starts at route_q
+room_fit, landing reservation (busy)              fit    send   Starts at room_fit_q and the landing
+                                                                register of mr_ibuf_room
+room_fit_next                                     fit    send   Ends at choice_q
+================================================  =====  =====  ==========================================
+
+The two registers added by this rule, win_q and choice_q, meet the rest of
+the window in the cases listed below. Each case gives the outcome and how it
+is reached. The issue cycle is the cycle after the choice, and q is the
+cycle in which a request is on the request bus.
+
+a. Grant of the entry in win_q. A request in win_q has nothing pending at
+   the tile, because requested_q is clear and an earlier request of the
+   entry was denied and answered before it could be chosen again, so no
+   grant can name it. For a cancel the grant can arrive in the choice cycle
+   or in the issue cycle. mr_ibuf_window_ctrl then drops the cancel in the
+   issue cycle, takes the grant with its pool, epoch and drop flag and
+   leaves cancel_q clear, and the request bus is idle for that cycle. A
+   grant that arrives when the cancel is already on the bus is handled by
+   the tile, which ignores a cancel of a request that is no longer
+   ungranted in its slot (section 3.5).
+b. Cancel or expiry of the entry in win_q. A request in win_q has not
+   requested, so it is no cancel candidate, and its wait restarts at the
+   end of the issue cycle. A cancel in win_q is left out of the cancel
+   candidates of its issue cycle, because cancel_q is set only at the end
+   of it, so no entry is cancelled twice. The wait of a request starts at 1
+   after its issue cycle, so expire_q is set REROUTE_TIMEOUT - 1 cycles
+   after the issue cycle, the cancel is chosen in cycle
+   q + REROUTE_TIMEOUT - 2 and it is on the bus in q + REROUTE_TIMEOUT, as
+   it was with the winner registered onto the bus. A REROUTE_TIMEOUT of 1
+   acts as 2, because a cancel can be chosen at the earliest in the cycle
+   its request is on the bus.
+c. Move of the entry in win_q. Neither a denial nor a move without a request
+   can reach it. A request winner was a candidate, so it did not wait for
+   its alternate, had no request left to deny and was not held back by its
+   count, and in its issue cycle it is neither held back nor counted toward
+   a move. A cancel winner is not yet cancelled, so the tile has no cancel
+   of it to deny. route_hit needs an unrouted entry and an entering packet
+   a free place, so the target, length and has_alt of the entry are fixed
+   from the choice until the request is on the bus.
+d. Request on the bus for the same target as the entry in win_q. The
+   request on the bus was the winner of the cycle before and was counted in
+   its own issue cycle, so count_q already holds it, and only the request
+   in win_q is added to the count rule. A target therefore has at most
+   REQ_SLOT_DEPTH requests pending from one cycle before the tile can see
+   them, and the slot cannot overflow. The issued entry takes as its rank
+   its own count_q less the answers of the issue cycle, without itself, so
+   requests of one target chosen in consecutive cycles take consecutive
+   ranks in bus order.
+e. Full window and a packet entering in the same cycle. The place named by
+   win_q or choice_q cannot be refilled while the register holds it. A place
+   frees only when its packet is taken by the read engine or dropped, which
+   a request or cancel winner is not. A cancel winner that is granted and
+   fast started in its choice cycle t leaves at the end of t + 1, and a new
+   packet enters in t + 2 at the earliest, after the cancel was dropped in
+   t + 1 under case a. An entry named by choice_q leaves only when it is
+   taken, and a packet that enters a freed place has granted_q clear and is
+   no dispatch candidate.
+f. Reset in mid-traffic. win_q and choice_q are reset with every other
+   register of the window, and the tiles, the read engine and the route
+   pipeline of the input are reset with it (section 3.1.4), so nothing
+   chosen before the reset leaves after it. In the first cycle after reset
+   win_q is empty, the count rule sees no issued request and the request
+   bus stays idle until two cycles after the first choice.
+g. Ordered hold changing between the choice and the bus. The hold is
+   checked in the choice cycle only, and it cannot rise for the winner's VC
+   and bank before the request is on the bus. The hold of bank b rises only
+   while b is in use and the drained flag of the other bank falls, which
+   takes a route result of the other bank for that VC (section 3.6). Route
+   results return in head order, so every such result that came before the
+   winner's own result was counted before the winner could be chosen, and a
+   later one comes only after a swap away from b, which clears the hold of
+   b. A swap back to b cannot be taken meanwhile, because the winner, an
+   ordered packet of b that is routed and not granted, keeps b from being
+   reported drained. A hold that falls only delays the next choice.
+h. New target of another entry in the issue cycle. A route result, an
+   entering routed packet or a move in the issue cycle compares its target
+   with the stored targets and counts the request in win_q, as it counted
+   the request on the bus before (section 3.1.2). The pairs of same_q with
+   the issued entry are written from the same compares.
+i. Denial of an older entry of the same VC in the issue cycle. The older
+   entry waits for its alternate from the next cycle and holds back younger
+   entries from then on, but the winner was chosen before and goes out. A
+   moved packet leaves the request order of its first target (section 3.5),
+   so this order is allowed, as it was for a denial in the choice cycle.
+j. Offer of choice_q. choice_q is offered to the read engine in the cycle
+   after the choice and taken in that cycle when the dispatch queue has
+   space (queue_space), which mr_ibuf_window_ctrl, mr_ibuf_window_entry
+   and mr_ibuf_window_send each see. The choice made in the cycle of a take
+   leaves out the taken entry and, for a packet that is not a drop, its row
+   buffer, whose reservation lands only in the next cycle. An offer that is
+   not taken is chosen again or replaced in the next cycle, and turn_q and
+   the round-robin pointer move only on a take.
+k. Grant of an older packet of the same VC and row buffer in the choice
+   cycle. The grant is in granted_live only from the next cycle, so
+   granted_new of that grant holds back every younger candidate of its VC
+   and row buffer in the choice of that cycle.
+l. Fast start through choice_q. A grant that qualifies for the fast start
+   (section 3.4) writes choice_q in its arrival cycle, unless a drop is
+   chosen in that cycle. mr_ibuf_window_ctrl takes the grant like any other,
+   so the pool, epoch and age of the packet are read from its registers in
+   the offer cycle. No other packet of the input is offered in that cycle,
+   because a fast start needs no packet of the input granted.
+m. Room of the choice. room_fit_next of the choice cycle holds every
+   reservation taken before that cycle, so only the buffer of a packet
+   taken in the same cycle is left out (case j). The fast start compares
+   with room_fit_q and leaves out the buffer whose reservation lands in its
+   arrival cycle, as the choice of a grant did before.
+n. REROUTE_TIMEOUT written between the choice and the bus. The value in
+   force is used by the wait from the cycle after the issue cycle, as it is
+   for every waiting request.
+
+mr_ibuf_window_chk asserts that moving_q never names the entry in win_q,
+that a cancel in win_q is dropped exactly when its entry is granted, that
+the count rule holds with the request in win_q counted, and that choice_q
+names a valid entry that is granted or dropped.
 
 3.2 Allocation
 --------------
@@ -603,19 +838,24 @@ under the two rules below.
 Drop packets go first, lowest tag first, through the same read path without
 using the row bus. Among the packets that the rules allow, at most one per
 row buffer, the entry after the last one sent goes first. A row buffer whose
-reservation lands in this cycle offers nothing (section 3.1.1). A packet that
-ends short refunds its unused room (section 2.3).
+packet is taken in this cycle offers nothing to the choice of this cycle. A
+packet that ends short refunds its unused room (section 2.3).
 
-The candidate of each row buffer is computed one cycle ahead and registered
-(ready_q), so the read address of the RAMs depends only on registers, the
-round-robin and the slot multiplexer. The candidates are taken against the
-room that the counters will hold in the cycle of the choice. A grant is
-therefore seen by the dispatch choice in the second cycle after it arrives,
-and in the cycle between, it holds back every younger candidate of its input
-VC and row buffer (behind_q). The row buffer of a packet that leaves is busy
-in the next cycle, which masks its stale candidate. A packet granted in cycle
-g that does not take the fast start below is chosen in cycle g + 2 at the
-earliest, and its head is on the row bus in cycle g + 4 at the earliest.
+The choice is made one cycle ahead and registered in mr_ibuf_window_send
+(choice_q, with a valid bit and a drop bit), so the read address of the RAMs
+depends only on choice_q and the slot multiplexer, and the part has no path
+without a flop from an input to an output. In the next cycle, the offer
+cycle, the read engine takes the packet when its queue has space, and the
+window then takes the packet out and reserves its room. The candidates are
+taken against the room that the counters will hold in the offer cycle
+(room_fit_next). A grant that arrives in cycle g is in granted_live from
+g + 1, and in cycle g it holds back every younger candidate of its input VC
+and row buffer (granted_new). A packet granted in cycle g that does not take
+the fast start below is chosen in cycle g + 1 at the earliest, offered in
+g + 2, and its head is on the row bus in cycle g + 4 at the earliest, as
+with the candidates registered a cycle ahead that the choice register
+replaces. Section 3.1.6 lists the cases in which choice_q meets the rest of
+the window.
 
 A drop holds the read path for one cycle per stored flit, as a sent packet
 does. Drops go first, so a granted packet waits behind a backlog of drops
@@ -632,22 +872,29 @@ so the choice across row buffers needs no age. A packet that was truncated at in
 ends with its last stored flit marked tail and err, or with an extra tail flit
 that carries err and zero data when the truncation came after that flit left.
 
-A chosen packet waits in a two-entry queue only while the read engine is
-busy. Room returned in cycle t lets a packet that waited for it start in
-cycle t + 1, and its head is on the row bus in cycle t + 3.
+A taken packet waits in a two-entry queue only while the read engine is
+busy. Room returned in cycle t is in room_fit_next of cycle t, so a packet
+that waited for it is chosen in cycle t, starts in cycle t + 1, and its head
+is on the row bus in cycle t + 3.
 
 A grant that arrives while the read engine is idle, the queue is empty, no
-other packet of the input is granted, its packet fits in the row buffer room
-and no reservation for that buffer lands in the cycle bypasses the dispatch
-choice (fast start). At most one packet starts so per cycle, tag0 of the
-lowest tile column that qualifies, and every other tag of that cycle is
-taken as a grant and waits for the dispatch choice. In its arrival cycle the grant only writes registers. The window
-takes the packet out and reserves its row buffer room, and the packet is
-written to the queue. The read engine starts it in the next cycle, so a
-grant seen in cycle g puts the head on the row bus in cycle g + 3. The grant
-never drives a RAM read address, because it arrives at 30 % of the period
-and the window lookup and the sideband RAM read do not fit behind it. A drop
-chosen in the cycle of a fast start is read first.
+other packet of the input is granted and no drop is chosen, whose packet
+fits in the row buffer room and for whose buffer no reservation lands in
+the cycle, is written into choice_q in its arrival cycle in place of the
+dispatch choice (fast start). At most one packet starts so per cycle, tag0
+of the lowest tile column that qualifies. Every tag of that cycle, the fast
+one included, is taken as a grant by mr_ibuf_window_ctrl, and the others
+wait for the dispatch choice. In its arrival cycle the grant only writes
+registers. In the next cycle choice_q is offered like any other choice, with
+the pool, epoch and age read from the grant registers of the entry, and the
+read engine starts the packet at once because it is idle and its queue is
+empty, so a grant seen in cycle g puts the head on the row bus in cycle
+g + 3. A drop offered in the arrival cycle is read first, and the fast
+packet then waits in the queue behind it. The grant never drives a RAM read
+address, because it arrives at 30 % of the period and the window lookup and
+the sideband RAM read do not fit behind it. A fast start moves turn_q and
+the round-robin pointer like any packet taken from choice_q. The window has
+no separate fast port to the read engine.
 
 3.5 Denial
 ----------
@@ -657,9 +904,10 @@ requests, and the tile decides, because only the tile knows whether a grant
 for a request can still be on its way. The allocator takes no part and never
 sets deny.
 
-Every window entry of mr_ibuf counts the cycles since its request was on the
-request bus. When REROUTE_TIMEOUT cycles have passed without a grant and the
-packet has an alternate route, the input sends a cancel on the request bus.
+Every window entry of mr_ibuf counts the cycles since the issue cycle of its
+request (section 3.1.3), one cycle before the request bus. When
+REROUTE_TIMEOUT cycles have passed without a grant and the packet has an
+alternate route, the input sends a cancel on the request bus.
 A cancel is a request with cancel set that names the output, the output VC
 and the tag of the waiting request. Cancels go ahead of new requests and are
 chosen like requests (section 3.1.3), the oldest expired entry of each input
@@ -706,15 +954,18 @@ While a slot is off its lane, its requests are missing from the W term of
 the output's metric (section 8.1).
 
 The timing of one cancel is listed below, counted from the cycle q in which
-the request is on the request bus. It holds when no other cancel of the input
-goes first, no other grant of the tile returns to the input first and no
-other move of the input is read first, each of which adds one cycle.
+the request is on the request bus. It holds for a REROUTE_TIMEOUT of 2 or
+more when no other cancel of the input goes first, no other grant of the
+tile returns to the input first and no other move of the input is read
+first, each of which adds one cycle. A REROUTE_TIMEOUT of 1 gives the
+timing of 2 (section 3.1.6, case b).
 
 =============================================  ==========================
 Event                                          Cycle
 =============================================  ==========================
 Request on the request bus                     q
-Last grant seen by the input that stops the    q + REROUTE_TIMEOUT - 2
+Cancel chosen into win_q                       q + REROUTE_TIMEOUT - 2
+Last grant seen by the input that stops the    q + REROUTE_TIMEOUT - 1
 cancel
 Cancel on the request bus                      q + REROUTE_TIMEOUT
 Slot off its lane                              q + REROUTE_TIMEOUT + 2
@@ -992,7 +1243,7 @@ Step                                                  Cycles
 ====================================================  ======
 mr_rx intake and head checks                          1
 Route pipeline (mr_route, mr_adapt, mr_vcsel)         4
-mr_ibuf result to request                             2
+mr_ibuf result to request                             3
 mr_tile request to lane                               2
 mr_col lane to grant                                  2
 mr_tile grant to input                                1
@@ -1000,10 +1251,16 @@ mr_ibuf grant to first flit on the row bus            3
 mr_tile row buffer to column channel                  2
 mr_col column buffer to mr_out_if                     2
 mr_tx output register                                 1
-Total                                                 20
+Total                                                 21
 ====================================================  ======
 
-The requirement is 24 cycles. The two cycles of mr_col lane to grant are
+The requirement is 24 cycles. mr_ibuf takes three cycles from a route
+result to its request on the bus: the result cycle, in which the route and
+the target count are written, the choice into win_q and the issue cycle
+(section 3.1.3). The issue cycle is the one cycle that the
+registered boundaries of section 3.1.6 add. The dispatch choice register
+adds none, because a fast start writes it in the arrival cycle of the grant
+(section 3.4). The two cycles of mr_col lane to grant are
 the allocator stages of section 3.2. The credit compares take place in the
 first stage and add no cycle, so the lane timing of section 2.4 and the
 blackout hold as stated.

@@ -415,8 +415,9 @@ REROUTE_TIMEOUT + 6 cycles after the request. It can come up to three cycles
 earlier when another request of the same input for the same output and VC
 was denied just before, and it comes one cycle later for every other denial
 of the same input that goes first and every other grant that the same tile
-returns to that input first. CNT_NONMIN counts the move, and CNT_REVISED
-counts it at the first local hop.
+returns to that input first. A REROUTE_TIMEOUT of 1 gives the timing of 2,
+so the denial then reaches the input 8 cycles after the request. CNT_NONMIN
+counts the move, and CNT_REVISED counts it at the first local hop.
 
 An input has at most four requests waiting for one output and output VC, so
 four packets that are never denied can keep a later packet of the same input
