@@ -390,8 +390,8 @@ same_q          28     Per input VC, one bit per pair of places, set when
 turn_q          3      Per row buffer, the input VC served next (3.4)
 win_q           8      Per input, the tag of the chosen request or cancel,
                        with a valid and a cancel bit (3.1.3)
-choice_q        8      Per input, the tag of the packet chosen for the read
-                       engine, with a valid and a drop bit (3.4)
+choice_q        9      Per input, the tag of the packet chosen for the read
+                       engine, with a valid, a drop and a fast bit (3.4)
 ==============  =====  =====================================================
 
 3.1.2 Target counts
@@ -417,8 +417,12 @@ An entry's count_q has one of two meanings.
 mr_ibuf_window_count takes the issued request from win_q, whose tag it
 decodes itself, and reads its target from entry_target at that tag. It also
 decodes gnt itself rather than taking the answered entries from
-mr_ibuf_window_ctrl, so that the grant path to count_q and to the promote
-flag stays within one part.
+mr_ibuf_window_ctrl, and forms the target of the descriptor RAM word (the
+route of an entering packet or the alternate of a move) from the window
+inputs, so that the grant path to count_q and to the promote flag stays
+within one part. The promote flag is taken from the update before a compare
+replaces it, which is exact because a compare never concerns a pending
+entry, so the new targets end at count_q.
 
 A route is compared with the stored routes of all 64 entries only when it
 becomes the entry's target. The compare counts the pending requests of that
@@ -727,8 +731,9 @@ j. Offer of choice_q. choice_q is offered to the read engine in the cycle
    and mr_ibuf_window_send each see. The choice made in the cycle of a take
    leaves out the taken entry and, for a packet that is not a drop, its row
    buffer, whose reservation lands only in the next cycle. An offer that is
-   not taken is chosen again or replaced in the next cycle, and turn_q and
-   the round-robin pointer move only on a take.
+   not taken is chosen again or replaced in the next cycle. turn_q and the
+   round-robin pointer move only on a take, and the choice of a take cycle
+   already starts after the taken entry.
 k. Grant of an older packet of the same VC and row buffer in the choice
    cycle. The grant is in granted_live only from the next cycle, so
    granted_new of that grant holds back every younger candidate of its VC
@@ -842,9 +847,9 @@ packet is taken in this cycle offers nothing to the choice of this cycle. A
 packet that ends short refunds its unused room (section 2.3).
 
 The choice is made one cycle ahead and registered in mr_ibuf_window_send
-(choice_q, with a valid bit and a drop bit), so the read address of the RAMs
-depends only on choice_q and the slot multiplexer, and the part has no path
-without a flop from an input to an output. In the next cycle, the offer
+(choice_q, with a valid, a drop and a fast bit), so the read address of the
+RAMs depends only on choice_q and the slot multiplexer, and the part has no
+path without a flop from an input to an output. In the next cycle, the offer
 cycle, the read engine takes the packet when its queue has space, and the
 window then takes the packet out and reserves its room. The candidates are
 taken against the room that the counters will hold in the offer cycle
@@ -854,8 +859,11 @@ and row buffer (granted_new). A packet granted in cycle g that does not take
 the fast start below is chosen in cycle g + 1 at the earliest, offered in
 g + 2, and its head is on the row bus in cycle g + 4 at the earliest, as
 with the candidates registered a cycle ahead that the choice register
-replaces. Section 3.1.6 lists the cases in which choice_q meets the rest of
-the window.
+replaces. The choice is taken from the candidates of its own cycle and not
+from registered ones, because a second register would add a cycle to the
+room loop of section 2.3 and hold a single flow of 9-flit packets to about
+0.9 of the link rate. Section 3.1.6 lists the cases in which choice_q meets
+the rest of the window.
 
 A drop holds the read path for one cycle per stored flit, as a sent packet
 does. Drops go first, so a granted packet waits behind a backlog of drops
@@ -879,8 +887,8 @@ is on the row bus in cycle t + 3.
 
 A grant that arrives while the read engine is idle, the queue is empty, no
 other packet of the input is granted and no drop is chosen, whose packet
-fits in the row buffer room and for whose buffer no reservation lands in
-the cycle, is written into choice_q in its arrival cycle in place of the
+fits in the row buffer room and for whose buffer no reservation lands in the
+cycle, is written into choice_q in its arrival cycle in place of the
 dispatch choice (fast start). At most one packet starts so per cycle, tag0
 of the lowest tile column that qualifies. Every tag of that cycle, the fast
 one included, is taken as a grant by mr_ibuf_window_ctrl, and the others
@@ -892,9 +900,9 @@ empty, so a grant seen in cycle g puts the head on the row bus in cycle
 g + 3. A drop offered in the arrival cycle is read first, and the fast
 packet then waits in the queue behind it. The grant never drives a RAM read
 address, because it arrives at 30 % of the period and the window lookup and
-the sideband RAM read do not fit behind it. A fast start moves turn_q and
-the round-robin pointer like any packet taken from choice_q. The window has
-no separate fast port to the read engine.
+the sideband RAM read do not fit behind it. A fast start leaves turn_q and
+the round-robin pointer unchanged, as the fast bit of choice_q marks it. The
+window has no separate fast port to the read engine.
 
 3.5 Denial
 ----------
