@@ -67,13 +67,6 @@ module mr_ibuf
   logic                                            sel_epoch;
   logic         [   AGE_BITS-1:0]                  sel_age;
   logic                                            sel_down;
-  logic                                            fast_valid;
-  logic         [  SLOT_BITS-1:0]                  fast_slot;
-  logic         [   LEN_BITS-1:0]                  fast_length;
-  mr_route_t                                       fast_route;
-  logic                                            fast_pool;
-  logic                                            fast_epoch;
-  logic         [   AGE_BITS-1:0]                  fast_age;
   logic                                            refund_valid;
   logic         [   BUF_BITS-1:0]                  refund_buf;
   logic         [ FLITS_BITS-1:0]                  refund_flits;
@@ -182,13 +175,6 @@ module mr_ibuf
       .sel_epoch      (sel_epoch),
       .sel_age        (sel_age),
       .sel_down       (sel_down),
-      .fast_valid     (fast_valid),
-      .fast_slot      (fast_slot),
-      .fast_length    (fast_length),
-      .fast_route     (fast_route),
-      .fast_pool      (fast_pool),
-      .fast_epoch     (fast_epoch),
-      .fast_age       (fast_age),
       .refund_valid   (refund_valid),
       .refund_buf     (refund_buf),
       .refund_flits   (refund_flits),
@@ -213,13 +199,6 @@ module mr_ibuf
       .sel_epoch    (sel_epoch),
       .sel_age      (sel_age),
       .sel_down     (sel_down),
-      .fast_valid   (fast_valid),
-      .fast_slot    (fast_slot),
-      .fast_length  (fast_length),
-      .fast_route   (fast_route),
-      .fast_pool    (fast_pool),
-      .fast_epoch   (fast_epoch),
-      .fast_age     (fast_age),
       .queue_space  (queue_space),
       .engine_idle  (engine_idle),
       .queue_empty  (queue_empty),

@@ -20,15 +20,6 @@ module mr_ibuf_dispatch
     input logic      [ AGE_BITS-1:0] sel_age,
     input logic                      sel_down,
 
-    // packet granted while the read engine is idle
-    input logic                      fast_valid,
-    input logic      [SLOT_BITS-1:0] fast_slot,
-    input logic      [ LEN_BITS-1:0] fast_length,
-    input mr_route_t                 fast_route,
-    input logic                      fast_pool,
-    input logic                      fast_epoch,
-    input logic      [ AGE_BITS-1:0] fast_age,
-
     output logic queue_space,
     output logic engine_idle,
     output logic queue_empty,
@@ -93,9 +84,6 @@ module mr_ibuf_dispatch
   // --------------------------------------------------------------------------
   // Two chosen packets wait here, so the choice of the next packet overlaps
   // the last flits of the current one. Their room is already reserved.
-  // A packet granted while the engine is idle is written here as well and
-  // starts in the next cycle. The grant arrives late in the cycle, and a
-  // start in that cycle put it on the read address of the sideband RAM.
   localparam int QUEUE_DEPTH = 2;
 
   pkt_t       queue_q       [QUEUE_DEPTH];
@@ -103,7 +91,6 @@ module mr_ibuf_dispatch
   logic       queue_wr_q;
   logic [1:0] queue_count_q;
   pkt_t       sel_pkt;
-  pkt_t       fast_pkt;
 
   assign queue_space = queue_count_q != 2'(QUEUE_DEPTH);
   assign queue_empty = queue_count_q == '0;
@@ -116,14 +103,6 @@ module mr_ibuf_dispatch
     sel_pkt.epoch   = sel_epoch;
     sel_pkt.age     = sel_age;
     sel_pkt.down    = sel_down;
-
-    fast_pkt.slot   = fast_slot;
-    fast_pkt.length = fast_length;
-    fast_pkt.route  = fast_route;
-    fast_pkt.pool   = fast_pool;
-    fast_pkt.epoch  = fast_epoch;
-    fast_pkt.age    = fast_age;
-    fast_pkt.down   = 1'b0;
   end
 
   // --------------------------------------------------------------------------
@@ -177,15 +156,13 @@ module mr_ibuf_dispatch
   assign extra         = end_seen && !new_q && !cur_drop;
 
   assign can_start     = !active_q || end_seen;
-  // A packet chosen while the queue is empty and the engine is free starts
-  // at once. This takes a cycle off the row buffer room loop. A drop chosen
-  // in the cycle of a fast start goes first, because the fast packet waits
-  // in the queue anyway.
+  // A packet offered while the queue is empty and the engine is free starts
+  // at once. This takes a cycle off the row buffer room loop.
   assign start_queue   = can_start && (queue_count_q != '0);
   assign start_sel     = can_start && (queue_count_q == '0) && sel_push;
   assign start         = start_queue || start_sel;
-  assign queue_push    = fast_valid || (sel_push && !start_sel);
-  assign queue_in      = fast_valid ? fast_pkt : sel_pkt;
+  assign queue_push    = sel_push && !start_sel;
+  assign queue_in      = sel_pkt;
   assign start_pkt     = start_queue ? queue_q[queue_rd_q] : sel_pkt;
 
   assign start_drop    = is_drop(start_pkt.down, start_pkt.route.drop);

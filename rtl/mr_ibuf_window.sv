@@ -6,7 +6,6 @@ module mr_ibuf_window
   import mr_pkg::*;
 #(
     localparam int NUM_ENTRIES = NUM_VCS * WINDOW_K,
-    localparam int NUM_BUFS    = NUM_CLASSES * TILE_DIM,
     localparam int BUF_BITS    = 1 + TILE_BITS
 ) (
     input logic clk,
@@ -59,15 +58,6 @@ module mr_ibuf_window
     output logic      [ AGE_BITS-1:0] sel_age,
     output logic                      sel_down,
 
-    // packet straight to the idle read engine
-    output logic                      fast_valid,
-    output logic      [SLOT_BITS-1:0] fast_slot,
-    output logic      [ LEN_BITS-1:0] fast_length,
-    output mr_route_t                 fast_route,
-    output logic                      fast_pool,
-    output logic                      fast_epoch,
-    output logic      [ AGE_BITS-1:0] fast_age,
-
     // unused room of a packet that ended short
     input logic                  refund_valid,
     input logic [  BUF_BITS-1:0] refund_buf,
@@ -109,18 +99,18 @@ module mr_ibuf_window
   entry_vec_t                                    entry_bank;
   logic                                          move_revises;
 
-  logic       [    NUM_VCS-1:0]                  pick_vc;
-  logic       [    NUM_VCS-1:0][   WIN_BITS-1:0] pick_place;
-  logic       [  PORT_BITS-1:0]                  pick_port;
-  logic       [    VC_BITS-1:0]                  pick_out_vc;
-  logic       [   LEN_BITS-1:0]                  pick_length;
-  logic                                          pick_has_alt;
-  mr_order_t                                     pick_order;
+  logic                                          win_valid;
+  logic                                          win_cancel;
+  logic       [   TAG_BITS-1:0]                  win_tag;
+  logic       [  PORT_BITS-1:0]                  req_port;
+  logic       [    VC_BITS-1:0]                  req_out_vc;
+  logic       [   LEN_BITS-1:0]                  req_length;
+  logic                                          req_has_alt;
+  mr_order_t                                     req_order;
 
-  logic                                          sel_drop;
-  logic       [   TAG_BITS-1:0]                  sel_entry;
-  logic       [   TAG_BITS-1:0]                  fast_entry;
-  logic       [  TILE_BITS-1:0]                  fast_col;
+  logic                                          choice_valid;
+  logic                                          choice_drop;
+  logic       [   TAG_BITS-1:0]                  choice_tag;
   logic                                          take_valid;
   logic       [   BUF_BITS-1:0]                  take_buf;
   logic       [   LEN_BITS-1:0]                  take_length;
@@ -155,24 +145,20 @@ module mr_ibuf_window
       .entry_ordered   (entry_ordered),
       .entry_bank      (entry_bank),
       .move_revises    (move_revises),
-      .pick_vc         (pick_vc),
-      .pick_place      (pick_place),
-      .pick_port       (pick_port),
-      .pick_out_vc     (pick_out_vc),
-      .pick_length     (pick_length),
-      .pick_has_alt    (pick_has_alt),
-      .pick_order      (pick_order),
+      .win_tag         (win_tag),
+      .req_port        (req_port),
+      .req_out_vc      (req_out_vc),
+      .req_length      (req_length),
+      .req_has_alt     (req_has_alt),
+      .req_order       (req_order),
+      .choice_valid    (choice_valid),
+      .choice_drop     (choice_drop),
+      .choice_tag      (choice_tag),
+      .queue_space     (queue_space),
       .sel_push        (sel_push),
-      .sel_drop        (sel_drop),
-      .sel_entry       (sel_entry),
-      .fast_valid      (fast_valid),
-      .fast_entry      (fast_entry),
       .sel_slot        (sel_slot),
       .sel_length      (sel_length),
       .sel_route       (sel_route),
-      .fast_slot       (fast_slot),
-      .fast_length     (fast_length),
-      .fast_route      (fast_route),
       .take_valid      (take_valid),
       .take_buf        (take_buf),
       .take_length     (take_length),
@@ -188,8 +174,6 @@ module mr_ibuf_window
   entry_vec_t promote;
   entry_vec_t desc_same;
   entry_vec_t result_same;
-  entry_vec_t answered;
-  logic       bus_request;
 
   mr_ibuf_window_count u_count (
       .clk            (clk),
@@ -200,15 +184,16 @@ module mr_ibuf_window
       .entry_granted  (entry_granted),
       .entry_target   (entry_target),
       .enter_hit      (enter_routed_hit),
-      .desc_target    (desc_target),
+      .move_hit       (move_hit),
+      .enter_target   ({enter_route.out_port, enter_route.out_vc}),
+      .alt_target     ({alt_route.alt_port, alt_route.alt_vc}),
       .route_hit      (route_hit),
       .result_target  ({result_route.out_port, result_route.out_vc}),
-      .move_hit       (move_hit),
-      .bus_valid      (bus_request),
-      .bus_target     ({req.out_port, req.out_vc}),
+      .win_valid      (win_valid),
+      .win_cancel     (win_cancel),
+      .win_tag        (win_tag),
       .gnt_valid      (gnt_valid),
       .gnt            (gnt),
-      .answered       (answered),
       .slot_ok        (slot_ok),
       .held           (held),
       .promote        (promote),
@@ -219,55 +204,46 @@ module mr_ibuf_window
   // --------------------------------------------------------------------------
   // Request choice
   // --------------------------------------------------------------------------
-  entry_vec_t                                  pick_cand;
-  entry_vec_t                                  pick_win;
-  logic                                        pick_any;
+  entry_vec_t                                  req_cand;
+  entry_vec_t                                  cancel_cand;
   logic       [    NUM_VCS-1:0][NUM_PAIRS-1:0] entry_older;
   logic       [NUM_ENTRIES-1:0][ AGE_BITS-1:0] entry_age;
 
   mr_ibuf_window_pick u_pick (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cand    (pick_cand),
-      .older   (entry_older),
-      .age     (entry_age),
-      .update  (1'b1),
-      .win     (pick_win),
-      .any     (pick_any),
-      .vc_win  (pick_vc),
-      .vc_place(pick_place)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_cand   (req_cand),
+      .cancel_cand(cancel_cand),
+      .slot_ok    (slot_ok),
+      .older      (entry_older),
+      .age        (entry_age),
+      .win_valid  (win_valid),
+      .win_cancel (win_cancel),
+      .win_tag    (win_tag)
   );
 
   // --------------------------------------------------------------------------
   // Row buffer room
   // --------------------------------------------------------------------------
-  logic       [ROOM_BITS-1:0] room_next     [NUM_BUFS];
-  logic                       busy_valid;
-  logic       [ BUF_BITS-1:0] busy_buf;
-  entry_vec_t                 room_fit;
-  entry_vec_t                 room_fit_next;
-
-  mr_ibuf_room u_room (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .room_ret    (room_ret),
-      .refund_valid(refund_valid),
-      .refund_buf  (refund_buf),
-      .refund_flits(refund_flits),
-      .take_valid  (take_valid),
-      .take_buf    (take_buf),
-      .take_length (take_length),
-      .busy_valid  (busy_valid),
-      .busy_buf    (busy_buf),
-      .room_next   (room_next)
-  );
+  logic       busy_valid;
+  logic       [BUF_BITS-1:0] busy_buf;
+  entry_vec_t room_fit;
+  entry_vec_t room_fit_next;
 
   mr_ibuf_window_fit u_fit (
       .clk          (clk),
       .rst_n        (rst_n),
       .entry_buf    (entry_buf),
       .entry_length (entry_length),
-      .room_next    (room_next),
+      .room_ret     (room_ret),
+      .refund_valid (refund_valid),
+      .refund_buf   (refund_buf),
+      .refund_flits (refund_flits),
+      .take_valid   (take_valid),
+      .take_buf     (take_buf),
+      .take_length  (take_length),
+      .busy_valid   (busy_valid),
+      .busy_buf     (busy_buf),
       .room_fit     (room_fit),
       .room_fit_next(room_fit_next)
   );
@@ -297,12 +273,9 @@ module mr_ibuf_window
       .queue_empty  (queue_empty),
       .busy_valid   (busy_valid),
       .busy_buf     (busy_buf),
-      .sel_drop     (sel_drop),
-      .sel_push     (sel_push),
-      .sel_entry    (sel_entry),
-      .fast_valid   (fast_valid),
-      .fast_entry   (fast_entry),
-      .fast_col     (fast_col)
+      .choice_valid (choice_valid),
+      .choice_drop  (choice_drop),
+      .choice_tag   (choice_tag)
   );
 
   // --------------------------------------------------------------------------
@@ -331,20 +304,18 @@ module mr_ibuf_window
       .promote        (promote),
       .desc_same      (desc_same),
       .result_same    (result_same),
-      .bus_request    (bus_request),
-      .answered       (answered),
-      .pick_cand      (pick_cand),
+      .req_cand       (req_cand),
+      .cancel_cand    (cancel_cand),
       .entry_older    (entry_older),
       .entry_age      (entry_age),
-      .pick_win       (pick_win),
-      .pick_any       (pick_any),
-      .pick_vc        (pick_vc),
-      .pick_place     (pick_place),
-      .pick_port      (pick_port),
-      .pick_out_vc    (pick_out_vc),
-      .pick_length    (pick_length),
-      .pick_has_alt   (pick_has_alt),
-      .pick_order     (pick_order),
+      .win_valid      (win_valid),
+      .win_cancel     (win_cancel),
+      .win_tag        (win_tag),
+      .req_port       (req_port),
+      .req_out_vc     (req_out_vc),
+      .req_length     (req_length),
+      .req_has_alt    (req_has_alt),
+      .req_order      (req_order),
       .req_valid      (req_valid),
       .req            (req),
       .gnt_valid      (gnt_valid),
@@ -352,18 +323,13 @@ module mr_ibuf_window
       .drop_cand      (drop_cand),
       .granted_live   (granted_live),
       .granted_new    (granted_new),
-      .sel_push       (sel_push),
-      .sel_entry      (sel_entry),
-      .fast_valid     (fast_valid),
-      .fast_entry     (fast_entry),
-      .fast_col       (fast_col),
+      .choice_valid   (choice_valid),
+      .choice_tag     (choice_tag),
+      .queue_space    (queue_space),
       .sel_pool       (sel_pool),
       .sel_epoch      (sel_epoch),
       .sel_age        (sel_age),
       .sel_down       (sel_down),
-      .fast_pool      (fast_pool),
-      .fast_epoch     (fast_epoch),
-      .fast_age       (fast_age),
       .reroute_timeout(reroute_timeout),
       .move_hit       (move_hit),
       .move_revises   (move_revises),

@@ -36,27 +36,27 @@ module mr_ibuf_window_ctrl
     output logic [NUM_ENTRIES-1:0] entry_granted,
 
     // target counts
-    input  logic [NUM_ENTRIES-1:0] slot_ok,
-    input  logic [NUM_ENTRIES-1:0] held,
-    input  logic [NUM_ENTRIES-1:0] promote,
-    input  logic [NUM_ENTRIES-1:0] desc_same,
-    input  logic [NUM_ENTRIES-1:0] result_same,
-    output logic                   bus_request,
-    output logic [NUM_ENTRIES-1:0] answered,
+    input logic [NUM_ENTRIES-1:0] slot_ok,
+    input logic [NUM_ENTRIES-1:0] held,
+    input logic [NUM_ENTRIES-1:0] promote,
+    input logic [NUM_ENTRIES-1:0] desc_same,
+    input logic [NUM_ENTRIES-1:0] result_same,
 
-    // request and cancel choice
-    output logic      [NUM_ENTRIES-1:0]                pick_cand,
-    output logic      [    NUM_VCS-1:0][NUM_PAIRS-1:0] entry_older,
-    output logic      [NUM_ENTRIES-1:0][ AGE_BITS-1:0] entry_age,
-    input  logic      [NUM_ENTRIES-1:0]                pick_win,
-    input  logic                                       pick_any,
-    input  logic      [    NUM_VCS-1:0]                pick_vc,
-    input  logic      [    NUM_VCS-1:0][ WIN_BITS-1:0] pick_place,
-    input  logic      [  PORT_BITS-1:0]                pick_port,
-    input  logic      [    VC_BITS-1:0]                pick_out_vc,
-    input  logic      [   LEN_BITS-1:0]                pick_length,
-    input  logic                                       pick_has_alt,
-    input  mr_order_t                                  pick_order,
+    // request and cancel candidates
+    output logic [NUM_ENTRIES-1:0]                req_cand,
+    output logic [NUM_ENTRIES-1:0]                cancel_cand,
+    output logic [    NUM_VCS-1:0][NUM_PAIRS-1:0] entry_older,
+    output logic [NUM_ENTRIES-1:0][ AGE_BITS-1:0] entry_age,
+
+    // chosen request or cancel and its fields
+    input logic                      win_valid,
+    input logic                      win_cancel,
+    input logic      [ TAG_BITS-1:0] win_tag,
+    input logic      [PORT_BITS-1:0] req_port,
+    input logic      [  VC_BITS-1:0] req_out_vc,
+    input logic      [ LEN_BITS-1:0] req_length,
+    input logic                      req_has_alt,
+    input mr_order_t                 req_order,
 
     // request bus
     output logic    req_valid,
@@ -66,22 +66,17 @@ module mr_ibuf_window_ctrl
     input logic    gnt_valid[TILE_DIM],
     input mr_gnt_t gnt      [TILE_DIM],
 
-    // dispatch choice and fast start
+    // dispatch choice
     output logic [NUM_ENTRIES-1:0] drop_cand,
     output logic [NUM_ENTRIES-1:0] granted_live,
     output logic [NUM_ENTRIES-1:0] granted_new,
-    input  logic                   sel_push,
-    input  logic [   TAG_BITS-1:0] sel_entry,
-    input  logic                   fast_valid,
-    input  logic [   TAG_BITS-1:0] fast_entry,
-    input  logic [  TILE_BITS-1:0] fast_col,
+    input  logic                   choice_valid,
+    input  logic [   TAG_BITS-1:0] choice_tag,
+    input  logic                   queue_space,
     output logic                   sel_pool,
     output logic                   sel_epoch,
     output logic [   AGE_BITS-1:0] sel_age,
     output logic                   sel_down,
-    output logic                   fast_pool,
-    output logic                   fast_epoch,
-    output logic [   AGE_BITS-1:0] fast_age,
 
     // denial
     input  logic [TIMEOUT_BITS-1:0] reroute_timeout,
@@ -217,8 +212,6 @@ module mr_ibuf_window_ctrl
     end
   end
 
-  assign answered = grant_hit | deny_hit;
-
   // --------------------------------------------------------------------------
   // Target pairs within a VC
   // --------------------------------------------------------------------------
@@ -235,8 +228,6 @@ module mr_ibuf_window_ctrl
   entry_vec_t                              from_desc;
   entry_vec_t                              new_route;
   logic                                    result_desc;
-
-  assign bus_request = req_valid && !req.cancel;
 
   always_comb begin
     from_desc   = (enter_routed ? enter_hit : '0) | (move_hit & ~route_hit);
@@ -269,25 +260,25 @@ module mr_ibuf_window_ctrl
   end
 
   // --------------------------------------------------------------------------
-  // Request choice
+  // Request and cancel candidates
   // --------------------------------------------------------------------------
   // The order rule compares the routes of one VC with each other only. A
   // packet that waits for its alternate has no valid target yet, so it holds
-  // back every younger packet of its VC until it has moved.
+  // back every younger packet of its VC until it has moved. The entry in its
+  // issue cycle counts as requested.
+  entry_vec_t win_hit;
+  entry_vec_t issue_hit;
   entry_vec_t unrequested;
   entry_vec_t order_ok;
-  entry_vec_t req_cand;
-  entry_vec_t req_win;
-  entry_vec_t cancel_cand;
-  entry_vec_t cancel_win;
   entry_vec_t blocked;
   entry_vec_t local_move;
-  logic       cancel_any;
-  mr_req_t    req_d;
 
   always_comb begin
+    win_hit   = onehot(win_valid, win_tag);
+    issue_hit = onehot(win_valid && !win_cancel, win_tag);
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      unrequested[e] = valid_q[e] && routed_q[e] && !entry_drop[e] && !requested_q[e];
+      unrequested[e] = valid_q[e] && routed_q[e] && !entry_drop[e] && !requested_q[e]
+                       && !issue_hit[e];
     end
 
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -312,34 +303,34 @@ module mr_ibuf_window_ctrl
     end
 
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      req_cand[e] = unrequested[e] && !moving_q[e] && slot_ok[e] && order_ok[e]
+      req_cand[e] = unrequested[e] && !moving_q[e] && order_ok[e]
                     && !(entry_ordered[e] && order_hold[e/WINDOW_K][entry_bank[e]]);
       cancel_cand[e] = valid_q[e] && requested_q[e] && !granted_q[e] && !cancel_q[e]
-                       && entry_has_alt[e] && expire_q[e];
+                       && entry_has_alt[e] && expire_q[e] && !win_hit[e];
       blocked[e] = unrequested[e] && !moving_q[e] && !slot_ok[e];
       local_move[e] = blocked[e] && entry_has_alt[e] && expire_q[e];
     end
   end
 
-  // Cancels go ahead of requests and share one choice with them.
-  assign cancel_any = cancel_cand != '0;
-  assign pick_cand  = cancel_any ? cancel_cand : req_cand;
+  // --------------------------------------------------------------------------
+  // Request register
+  // --------------------------------------------------------------------------
+  // A cancel whose entry was granted in the choice cycle or is granted now
+  // is dropped, and the bus stays idle for the cycle.
+  logic       cancel_drop;
+  entry_vec_t cancel_issue;
+  mr_req_t    req_d;
 
   always_comb begin
-    req_win    = cancel_any ? '0 : pick_win;
-    cancel_win = cancel_any ? pick_win : '0;
-    req_d      = '0;
-    for (int v = 0; v < NUM_VCS; v++) begin
-      if (pick_vc[v]) begin
-        req_d.tag = req_d.tag | {VC_BITS'(v), pick_place[v]};
-      end
-    end
-    req_d.out_port = pick_port;
-    req_d.out_vc   = pick_out_vc;
-    req_d.length   = pick_length;
-    req_d.has_alt  = pick_has_alt;
-    req_d.order    = pick_order;
-    req_d.cancel   = cancel_any;
+    cancel_drop    = win_cancel && (granted_q[win_tag] || grant_hit[win_tag]);
+    cancel_issue   = (win_cancel && !cancel_drop) ? win_hit : '0;
+    req_d.out_port = req_port;
+    req_d.out_vc   = req_out_vc;
+    req_d.length   = req_length;
+    req_d.tag      = win_tag;
+    req_d.has_alt  = req_has_alt;
+    req_d.order    = req_order;
+    req_d.cancel   = win_cancel;
   end
 
   always_ff @(posedge clk) begin
@@ -347,7 +338,7 @@ module mr_ibuf_window_ctrl
       req_valid <= 1'b0;
       req       <= '0;
     end else begin
-      req_valid <= pick_any;
+      req_valid <= win_valid && !cancel_drop;
       req       <= req_d;
     end
   end
@@ -355,8 +346,6 @@ module mr_ibuf_window_ctrl
   // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
-  logic [TAG_BITS-1:0] send_entry;
-
   always_comb begin
     granted_live = valid_q & granted_q & ~gnt_drop_q;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
@@ -365,33 +354,21 @@ module mr_ibuf_window_ctrl
     end
   end
 
-  // The fields of a sent packet are read from the fast entry when there is
-  // one, as its route is.
-  assign send_entry = fast_valid ? fast_entry : sel_entry;
-
-  assign sel_pool = gnt_pool_q[send_entry];
-  assign sel_epoch = gnt_epoch_q[send_entry];
-  assign sel_age = age_q[send_entry];
-  assign sel_down = granted_q[sel_entry] && gnt_drop_q[sel_entry];
-
-  assign fast_age = age_q[send_entry];
-  assign fast_pool = gnt[fast_col].pool;
-  assign fast_epoch = gnt[fast_col].epoch;
+  // fields of the offered packet from its grant registers
+  assign sel_pool  = gnt_pool_q[choice_tag];
+  assign sel_epoch = gnt_epoch_q[choice_tag];
+  assign sel_age   = age_q[choice_tag];
+  assign sel_down  = granted_q[choice_tag] && gnt_drop_q[choice_tag];
 
   // --------------------------------------------------------------------------
   // Entry update
   // --------------------------------------------------------------------------
-  entry_vec_t grant_take;
   entry_vec_t on_bus;
 
-  entry_vec_t fast_hit;
-
   always_comb begin
-    fast_hit    = onehot(fast_valid, fast_entry);
-    leave       = onehot(sel_push, sel_entry) | fast_hit;
-    grant_take  = grant_hit & ~fast_hit;
-    granted_new = grant_take & ~grant_drop;
-    on_bus      = onehot(bus_request, req.tag);
+    leave       = onehot(choice_valid && queue_space, choice_tag);
+    granted_new = grant_hit & ~grant_drop;
+    on_bus      = onehot(req_valid && !req.cancel, req.tag);
   end
 
   always_ff @(posedge clk) begin
@@ -436,13 +413,13 @@ module mr_ibuf_window_ctrl
             routed_q[e] <= 1'b1;
           end
 
-          if (req_win[e]) begin
+          if (issue_hit[e]) begin
             requested_q[e] <= 1'b1;
           end else if (deny_hit[e]) begin
             requested_q[e] <= 1'b0;
           end
 
-          if (grant_take[e]) begin
+          if (grant_hit[e]) begin
             granted_q[e]   <= 1'b1;
             gnt_pool_q[e]  <= grant_pool[e];
             gnt_epoch_q[e] <= grant_epoch[e];
@@ -457,7 +434,7 @@ module mr_ibuf_window_ctrl
           // here, so a promoted entry starts at 2 to stay one cycle ahead of
           // the slot, as it does from a request. It starts at 1 when the
           // grant arrives while its own request is on the bus.
-          if (req_win[e]) begin
+          if (issue_hit[e]) begin
             age_q[e] <= '0;
           end else if (promote[e]) begin
             age_q[e] <= on_bus[e] ? AGE_BITS'(1) : AGE_BITS'(2);
@@ -472,19 +449,22 @@ module mr_ibuf_window_ctrl
   // --------------------------------------------------------------------------
   // Request wait
   // --------------------------------------------------------------------------
-  // expire_q is set once the request has been on the bus REROUTE_TIMEOUT - 1
-  // cycles, so its cancel goes out REROUTE_TIMEOUT cycles after it. The wait
-  // stops while expire_q is set, which keeps it below the timeout without a
-  // saturation test, and goes on if the timeout is raised. An entry that has
-  // not requested counts only the cycles in a row that the slot rule holds
-  // it back.
+  // A request starts its wait at 1 after its issue cycle, so expire_q is set
+  // REROUTE_TIMEOUT - 1 cycles after the issue cycle and its cancel is on
+  // the bus REROUTE_TIMEOUT cycles after the request. The wait stops while
+  // expire_q is set, which keeps it below the timeout without a saturation
+  // test, and goes on if the timeout is raised. An entry that has not
+  // requested counts only the cycles in a row that the count rule holds it
+  // back.
   logic [TIMEOUT_BITS-1:0] expire_at;
   logic                    timeout_on;
   logic                    timeout_one;
+  logic                    timeout_short;
 
   assign expire_at = (reroute_timeout > TIMEOUT_BITS'(2)) ? reroute_timeout - TIMEOUT_BITS'(2) : '0;
   assign timeout_on = reroute_timeout != '0;
   assign timeout_one = reroute_timeout == TIMEOUT_BITS'(1);
+  assign timeout_short = timeout_on && (reroute_timeout <= TIMEOUT_BITS'(2));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -495,7 +475,10 @@ module mr_ibuf_window_ctrl
       end
     end else begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        if (req_win[e] || enter_hit[e] || (!requested_q[e] && !blocked[e])) begin
+        if (issue_hit[e]) begin
+          wait_q[e]   <= TIMEOUT_BITS'(1);
+          expire_q[e] <= timeout_short;
+        end else if (enter_hit[e] || (!requested_q[e] && !blocked[e])) begin
           wait_q[e]   <= '0;
           expire_q[e] <= timeout_one;
         end else begin
@@ -507,7 +490,7 @@ module mr_ibuf_window_ctrl
 
         if (enter_hit[e] || grant_hit[e] || deny_hit[e]) begin
           cancel_q[e] <= 1'b0;
-        end else if (cancel_win[e]) begin
+        end else if (cancel_issue[e]) begin
           cancel_q[e] <= 1'b1;
         end
       end

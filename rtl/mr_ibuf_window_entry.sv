@@ -52,31 +52,25 @@ module mr_ibuf_window_entry
     output logic [NUM_ENTRIES-1:0]                  entry_bank,
     output logic                                    move_revises,
 
-    // request fields of the first candidate of the winning VC
-    input  logic      [  NUM_VCS-1:0]               pick_vc,
-    input  logic      [  NUM_VCS-1:0][WIN_BITS-1:0] pick_place,
-    output logic      [PORT_BITS-1:0]               pick_port,
-    output logic      [  VC_BITS-1:0]               pick_out_vc,
-    output logic      [ LEN_BITS-1:0]               pick_length,
-    output logic                                    pick_has_alt,
-    output mr_order_t                               pick_order,
+    // request fields at the tag of win_q
+    input  logic      [ TAG_BITS-1:0] win_tag,
+    output logic      [PORT_BITS-1:0] req_port,
+    output logic      [  VC_BITS-1:0] req_out_vc,
+    output logic      [ LEN_BITS-1:0] req_length,
+    output logic                      req_has_alt,
+    output mr_order_t                 req_order,
 
-    // dispatch choice and fast start
-    input logic                sel_push,
-    input logic                sel_drop,
-    input logic [TAG_BITS-1:0] sel_entry,
-    input logic                fast_valid,
-    input logic [TAG_BITS-1:0] fast_entry,
+    // dispatch choice offered to the read engine
+    input logic                choice_valid,
+    input logic                choice_drop,
+    input logic [TAG_BITS-1:0] choice_tag,
+    input logic                queue_space,
 
     // packet to the dispatch queue
+    output logic                      sel_push,
     output logic      [SLOT_BITS-1:0] sel_slot,
     output logic      [ LEN_BITS-1:0] sel_length,
     output mr_route_t                 sel_route,
-
-    // packet straight to the idle read engine
-    output logic      [SLOT_BITS-1:0] fast_slot,
-    output logic      [ LEN_BITS-1:0] fast_length,
-    output mr_route_t                 fast_route,
 
     // room reservation
     output logic                take_valid,
@@ -204,69 +198,38 @@ module mr_ibuf_window_entry
   // --------------------------------------------------------------------------
   // Request fields
   // --------------------------------------------------------------------------
-  // Each VC's first candidate is read out by its place while the VCs are
-  // arbitrated, and the winning VC then selects one of the eight.
   always_comb begin
-    pick_port    = '0;
-    pick_out_vc  = '0;
-    pick_length  = '0;
-    pick_has_alt = 1'b0;
-    pick_order   = '0;
-    for (int v = 0; v < NUM_VCS; v++) begin
-      logic [TAG_BITS-1:0] e;
-      e = {VC_BITS'(v), pick_place[v]};
-      if (pick_vc[v]) begin
-        pick_port    = pick_port | route_q[e].out_port;
-        pick_out_vc  = pick_out_vc | route_q[e].out_vc;
-        pick_length  = pick_length | length_q[e];
-        pick_has_alt = pick_has_alt | route_q[e].has_alt;
-        pick_order   = pick_order | {route_q[e].ordered, route_q[e].bank};
-      end
-    end
+    req_port    = route_q[win_tag].out_port;
+    req_out_vc  = route_q[win_tag].out_vc;
+    req_length  = length_q[win_tag];
+    req_has_alt = route_q[win_tag].has_alt;
+    req_order   = {route_q[win_tag].ordered, route_q[win_tag].bank};
   end
 
   // --------------------------------------------------------------------------
-  // Sent packets
+  // Offered packet
   // --------------------------------------------------------------------------
-  // A fast start and a choice of a packet that is not dropped never meet,
-  // because a fast start needs no packet granted. The fields that only a
-  // sent packet uses are therefore read once, from the fast entry when there
-  // is one. The alternate route and the ordered bit are not passed on.
-  logic      [TAG_BITS-1:0] send_entry;
-  mr_route_t                send_route;
-
-  assign send_entry = fast_valid ? fast_entry : sel_entry;
-
+  // The alternate route and the ordered bit are not passed on.
   always_comb begin
-    send_route             = '0;
-    send_route.out_port    = route_q[send_entry].out_port;
-    send_route.out_vc      = route_q[send_entry].out_vc;
-    send_route.nonminimal  = route_q[send_entry].nonminimal;
-    send_route.inter_group = route_q[send_entry].inter_group;
-    send_route.revised     = route_q[send_entry].revised;
-    send_route.bank        = route_q[send_entry].bank;
-
-    sel_route              = send_route;
-    sel_route.drop         = route_q[sel_entry].drop;
-    sel_route.in_vc        = sel_entry[TAG_BITS-1-:VC_BITS];
-    fast_route             = send_route;
-    fast_route.in_vc       = fast_entry[TAG_BITS-1-:VC_BITS];
+    sel_route             = '0;
+    sel_route.out_port    = route_q[choice_tag].out_port;
+    sel_route.out_vc      = route_q[choice_tag].out_vc;
+    sel_route.nonminimal  = route_q[choice_tag].nonminimal;
+    sel_route.inter_group = route_q[choice_tag].inter_group;
+    sel_route.revised     = route_q[choice_tag].revised;
+    sel_route.bank        = route_q[choice_tag].bank;
+    sel_route.drop        = route_q[choice_tag].drop;
+    sel_route.in_vc       = choice_tag[TAG_BITS-1-:VC_BITS];
   end
 
-  assign sel_slot = slot_q[sel_entry];
-  assign sel_length = length_q[sel_entry];
-
-  assign fast_slot = slot_q[fast_entry];
-  assign fast_length = length_q[fast_entry];
+  assign sel_push    = choice_valid && queue_space;
+  assign sel_slot    = slot_q[choice_tag];
+  assign sel_length  = length_q[choice_tag];
 
   // room reservation
-  assign take_valid = fast_valid || (sel_push && !sel_drop);
-  assign take_buf = fast_valid ? buf_of(
-      fast_route.out_port, fast_route.out_vc
-  ) : buf_of(
-      sel_route.out_port, sel_route.out_vc
-  );
-  assign take_length = fast_valid ? fast_length : sel_length;
+  assign take_valid  = sel_push && !choice_drop;
+  assign take_buf    = buf_of(sel_route.out_port, sel_route.out_vc);
+  assign take_length = sel_length;
 
   // move read
   assign alt_read_slot = slot_q[read_entry];

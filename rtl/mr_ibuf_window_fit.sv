@@ -16,8 +16,22 @@ module mr_ibuf_window_fit
     input logic [NUM_ENTRIES-1:0][BUF_BITS-1:0] entry_buf,
     input logic [NUM_ENTRIES-1:0][LEN_BITS-1:0] entry_length,
 
-    // room of each row buffer in the next cycle
-    input logic [ROOM_BITS-1:0] room_next[NUM_BUFS],
+    // room returned by the tiles of the row
+    input logic [NUM_CLASSES-1:0] room_ret[TILE_DIM],
+
+    // unused room of a packet that ended short
+    input logic                  refund_valid,
+    input logic [  BUF_BITS-1:0] refund_buf,
+    input logic [FLITS_BITS-1:0] refund_flits,
+
+    // packet taken by the read engine
+    input logic                take_valid,
+    input logic [BUF_BITS-1:0] take_buf,
+    input logic [LEN_BITS-1:0] take_length,
+
+    // reservation landing in this cycle
+    output logic                busy_valid,
+    output logic [BUF_BITS-1:0] busy_buf,
 
     output logic [NUM_ENTRIES-1:0] room_fit,
     output logic [NUM_ENTRIES-1:0] room_fit_next
@@ -36,9 +50,32 @@ module mr_ibuf_window_fit
     return result;
   endfunction
 
-  // In the cycle a reservation lands in its counter the buffer is busy and
-  // nothing else is chosen for it, so the registered fit flags never see a
-  // counter that is about to drop.
+  // --------------------------------------------------------------------------
+  // Room counters
+  // --------------------------------------------------------------------------
+  logic [ROOM_BITS-1:0] room_next[NUM_BUFS];
+
+  mr_ibuf_room u_room (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .room_ret    (room_ret),
+      .refund_valid(refund_valid),
+      .refund_buf  (refund_buf),
+      .refund_flits(refund_flits),
+      .take_valid  (take_valid),
+      .take_buf    (take_buf),
+      .take_length (take_length),
+      .busy_valid  (busy_valid),
+      .busy_buf    (busy_buf),
+      .room_next   (room_next)
+  );
+
+  // --------------------------------------------------------------------------
+  // Fit of every entry
+  // --------------------------------------------------------------------------
+  // room_fit_q lags the counters by a cycle. The fast start, its only user,
+  // passes over the buffer whose reservation lands in its cycle, so it never
+  // trusts a counter that is about to drop.
   logic [NUM_ENTRIES-1:0] room_fit_q;
 
   always_comb begin

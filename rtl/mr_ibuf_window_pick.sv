@@ -11,17 +11,17 @@ module mr_ibuf_window_pick
     input logic clk,
     input logic rst_n,
 
-    input logic [NUM_ENTRIES-1:0]                cand,
+    // candidates
+    input logic [NUM_ENTRIES-1:0]                req_cand,
+    input logic [NUM_ENTRIES-1:0]                cancel_cand,
+    input logic [NUM_ENTRIES-1:0]                slot_ok,
     input logic [    NUM_VCS-1:0][NUM_PAIRS-1:0] older,
     input logic [NUM_ENTRIES-1:0][ AGE_BITS-1:0] age,
-    input logic                                  update,
 
-    output logic [NUM_ENTRIES-1:0] win,
-    output logic                   any,
-
-    // winning VC and the place of each VC's first candidate
-    output logic [NUM_VCS-1:0]               vc_win,
-    output logic [NUM_VCS-1:0][WIN_BITS-1:0] vc_place
+    // registered winner
+    output logic                win_valid,
+    output logic                win_cancel,
+    output logic [TAG_BITS-1:0] win_tag
 );
 
   // place a entered before place b
@@ -35,11 +35,21 @@ module mr_ibuf_window_pick
   endfunction
 
   // --------------------------------------------------------------------------
+  // Candidate set
+  // --------------------------------------------------------------------------
+  logic [NUM_ENTRIES-1:0] cand;
+  logic                   cancel_any;
+
+  assign cancel_any = cancel_cand != '0;
+  assign cand       = cancel_any ? cancel_cand : (req_cand & slot_ok);
+
+  // --------------------------------------------------------------------------
   // Oldest candidate of each VC
   // --------------------------------------------------------------------------
   logic [NUM_ENTRIES-1:0]               first;
   logic [    NUM_VCS-1:0]               vc_req;
   logic [    NUM_VCS-1:0][AGE_BITS-1:0] vc_age;
+  logic [    NUM_VCS-1:0][WIN_BITS-1:0] vc_place;
   logic [    NUM_VCS-1:0]               vc_gnt;
 
   // The first candidate of a VC is one-hot, so its place is the OR of the
@@ -78,18 +88,42 @@ module mr_ibuf_window_pick
       .rst_n (rst_n),
       .req   (vc_req),
       .age   (vc_age),
-      .update(update),
+      .update(1'b1),
       .served(vc_gnt),
       .gnt   (vc_gnt)
   );
 
+  // --------------------------------------------------------------------------
+  // Winner register
+  // --------------------------------------------------------------------------
+  logic                win_valid_q;
+  logic                win_cancel_q;
+  logic [TAG_BITS-1:0] win_tag_q;
+  logic [TAG_BITS-1:0] tag_d;
+
   always_comb begin
+    tag_d = '0;
     for (int v = 0; v < NUM_VCS; v++) begin
-      win[v*WINDOW_K+:WINDOW_K] = vc_gnt[v] ? first[v*WINDOW_K+:WINDOW_K] : '0;
+      if (vc_gnt[v]) begin
+        tag_d = tag_d | {VC_BITS'(v), vc_place[v]};
+      end
     end
   end
 
-  assign any    = vc_req != '0;
-  assign vc_win = vc_gnt;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win_valid_q  <= 1'b0;
+      win_cancel_q <= 1'b0;
+      win_tag_q    <= '0;
+    end else begin
+      win_valid_q  <= vc_req != '0;
+      win_cancel_q <= cancel_any;
+      win_tag_q    <= tag_d;
+    end
+  end
+
+  assign win_valid  = win_valid_q;
+  assign win_cancel = win_cancel_q;
+  assign win_tag    = win_tag_q;
 
 endmodule

@@ -34,15 +34,10 @@ module mr_ibuf_window_send
     input logic                busy_valid,
     input logic [BUF_BITS-1:0] busy_buf,
 
-    // dispatch choice
-    output logic                sel_drop,
-    output logic                sel_push,
-    output logic [TAG_BITS-1:0] sel_entry,
-
-    // fast start
-    output logic                 fast_valid,
-    output logic [ TAG_BITS-1:0] fast_entry,
-    output logic [TILE_BITS-1:0] fast_col
+    // registered choice
+    output logic                choice_valid,
+    output logic                choice_drop,
+    output logic [TAG_BITS-1:0] choice_tag
 );
 
   // place a of a VC entered before place b
@@ -73,24 +68,25 @@ module mr_ibuf_window_send
   endfunction
 
   // --------------------------------------------------------------------------
-  // Fast start
+  // Offer of the registered choice
   // --------------------------------------------------------------------------
-  // With the read engine idle and nothing granted, a grant starts its packet
-  // in the cycle it arrives, which keeps grant to first flit at three cycles.
-  logic [TILE_DIM-1:0] fast_ok;
+  logic                   choice_valid_q;
+  logic                   choice_drop_q;
+  logic                   choice_fast_q;
+  logic [   TAG_BITS-1:0] choice_tag_q;
+
+  logic                   take;
+  logic                   take_send;
+  logic                   take_turn;
+  logic [   BUF_BITS-1:0] take_buf;
+  logic [NUM_ENTRIES-1:0] taken;
 
   always_comb begin
-    fast_entry = '0;
-    fast_col   = '0;
-    for (int c = TILE_DIM - 1; c >= 0; c--) begin
-      fast_ok[c] = gnt_valid[c] && !gnt[c].drop && !gnt[c].deny && room_fit[gnt[c].tag0]
-                   && !(busy_valid && (busy_buf == {entry_class[gnt[c].tag0], TILE_BITS'(c)}));
-      if (fast_ok[c]) begin
-        fast_entry = gnt[c].tag0;
-        fast_col   = TILE_BITS'(c);
-      end
-    end
-    fast_valid = engine_idle && queue_empty && (granted_live == '0) && (fast_ok != '0);
+    take      = choice_valid_q && queue_space;
+    take_send = take && !choice_drop_q;
+    take_turn = take_send && !choice_fast_q;
+    take_buf  = entry_buf[choice_tag_q];
+    taken     = take ? (NUM_ENTRIES'(1) << choice_tag_q) : '0;
   end
 
   // --------------------------------------------------------------------------
@@ -98,27 +94,22 @@ module mr_ibuf_window_send
   // --------------------------------------------------------------------------
   // Within an input VC the granted packets of one row buffer leave in the
   // order they entered. Across VCs each row buffer serves the VCs in turn,
-  // and the VC whose turn it is holds the buffer until its packet fits.
-  // The candidates are registered one cycle ahead, against the room that the
-  // counters hold in the next cycle, to keep the route compares off the RAM
-  // read address. A grant taken in this cycle is seen one cycle later, and it
-  // holds back a younger candidate of its VC and row buffer meanwhile. The row
-  // buffer of a packet that leaves now is busy in the next cycle, which
-  // covers the stale candidates of that buffer.
+  // and the VC whose turn it is holds the buffer until its packet fits. A
+  // grant taken in this cycle is seen one cycle later, and it holds back a
+  // younger candidate of its VC and row buffer meanwhile. The buffer of a
+  // packet taken now offers nothing, because its reservation lands only in
+  // the next cycle.
   logic [NUM_ENTRIES-1:0]               first;
+  logic [NUM_ENTRIES-1:0]               behind;
   logic [NUM_ENTRIES-1:0][NUM_BUFS-1:0] first_hot;
   logic [   NUM_BUFS-1:0][ NUM_VCS-1:0] buf_vcs;
   logic [    NUM_VCS-1:0][NUM_BUFS-1:0] vc_turn;
   logic [    VC_BITS-1:0]               turn_q    [NUM_BUFS];
-  logic [NUM_ENTRIES-1:0]               ready_d;
-  logic [NUM_ENTRIES-1:0]               ready_q;
-  logic [NUM_ENTRIES-1:0]               behind_d;
-  logic [NUM_ENTRIES-1:0]               behind_q;
   logic [NUM_ENTRIES-1:0]               ready;
 
   always_comb begin
-    first    = granted_live;
-    behind_d = '0;
+    first  = granted_live;
+    behind = '0;
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int low = 0; low < WINDOW_K; low++) begin
         for (int high = low + 1; high < WINDOW_K; high++) begin
@@ -134,10 +125,10 @@ module mr_ibuf_window_send
             end
           end
           if (same && granted_new[v*WINDOW_K+low] && low_first) begin
-            behind_d[v*WINDOW_K+high] = 1'b1;
+            behind[v*WINDOW_K+high] = 1'b1;
           end
           if (same && granted_new[v*WINDOW_K+high] && !low_first) begin
-            behind_d[v*WINDOW_K+low] = 1'b1;
+            behind[v*WINDOW_K+low] = 1'b1;
           end
         end
       end
@@ -183,19 +174,8 @@ module mr_ibuf_window_send
     end
 
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      ready_d[e] = first[e] && vc_turn[e/WINDOW_K][entry_buf[e]] && room_fit_next[e];
-      ready[e] = ready_q[e] && granted_live[e] && !behind_q[e]
-                 && !(busy_valid && (busy_buf == entry_buf[e]));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ready_q  <= '0;
-      behind_q <= '0;
-    end else begin
-      ready_q  <= ready_d;
-      behind_q <= behind_d;
+      ready[e] = first[e] && vc_turn[e/WINDOW_K][entry_buf[e]] && room_fit_next[e] && !behind[e]
+                 && !taken[e] && !(take_send && (entry_buf[e] == take_buf));
     end
   end
 
@@ -204,36 +184,102 @@ module mr_ibuf_window_send
   // --------------------------------------------------------------------------
   // Drops go first, lowest tag first. Ready packets, at most one per row
   // buffer, are taken round-robin from the entry after the last one sent.
+  // The pointer of a take in this cycle already counts.
+  logic [NUM_ENTRIES-1:0] drops;
+  logic                   drop_any;
   logic [NUM_ENTRIES-1:0] ready_after;
   logic [NUM_ENTRIES-1:0] ready_from;
   logic [   TAG_BITS-1:0] ready_entry;
   logic [   TAG_BITS-1:0] drop_entry;
   logic [   TAG_BITS-1:0] last_q;
+  logic [   TAG_BITS-1:0] last;
 
   logic [    NUM_VCS-1:0] vc_after;
   logic [    NUM_VCS-1:0] vc_last;
   logic [   WINDOW_K-1:0] place_after;
 
   always_comb begin
+    last = take_turn ? choice_tag_q : last_q;
     for (int v = 0; v < NUM_VCS; v++) begin
-      vc_after[v] = VC_BITS'(v) > last_q[TAG_BITS-1-:VC_BITS];
-      vc_last[v]  = VC_BITS'(v) == last_q[TAG_BITS-1-:VC_BITS];
+      vc_after[v] = VC_BITS'(v) > last[TAG_BITS-1-:VC_BITS];
+      vc_last[v]  = VC_BITS'(v) == last[TAG_BITS-1-:VC_BITS];
     end
     for (int p = 0; p < WINDOW_K; p++) begin
-      place_after[p] = WIN_BITS'(p) > last_q[WIN_BITS-1:0];
+      place_after[p] = WIN_BITS'(p) > last[WIN_BITS-1:0];
     end
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       ready_after[e] = ready[e] && (vc_after[e/WINDOW_K] || (vc_last[e/WINDOW_K]
                                                               && place_after[e%WINDOW_K]));
     end
-    ready_from = (ready_after != '0) ? ready_after : ready;
+    ready_from  = (ready_after != '0) ? ready_after : ready;
     ready_entry = lowest(ready_from);
-    drop_entry = lowest(drop_cand);
 
-    sel_drop = drop_cand != '0;
-    sel_push = (sel_drop || (ready != '0)) && queue_space;
-    sel_entry = sel_drop ? drop_entry : ready_entry;
+    drops       = drop_cand & ~taken;
+    drop_any    = drops != '0;
+    drop_entry  = lowest(drops);
   end
+
+  // --------------------------------------------------------------------------
+  // Fast start
+  // --------------------------------------------------------------------------
+  // With the read engine idle and nothing granted, a grant is written into
+  // choice_q in the cycle it arrives. It is refused when tag1 of the message
+  // is older in the same input VC, because that packet must leave first.
+  logic [TILE_DIM-1:0] fast_ok;
+  logic                fast_valid;
+  logic [TAG_BITS-1:0] fast_entry;
+
+  always_comb begin
+    fast_entry = '0;
+    for (int c = TILE_DIM - 1; c >= 0; c--) begin
+      logic [TAG_BITS-1:0] tag0;
+      logic [TAG_BITS-1:0] tag1;
+      logic                older_behind;
+      tag0 = gnt[c].tag0;
+      tag1 = gnt[c].tag1;
+      older_behind = 1'b0;
+      for (int p = 0; p < WINDOW_K; p++) begin
+        for (int q = 0; q < WINDOW_K; q++) begin
+          if ((p != q) && (tag1[WIN_BITS-1:0] == WIN_BITS'(p))
+              && (tag0[WIN_BITS-1:0] == WIN_BITS'(q))
+              && place_before(older[tag0[TAG_BITS-1-:VC_BITS]], p, q)) begin
+            older_behind = 1'b1;
+          end
+        end
+      end
+      older_behind = older_behind && gnt[c].two
+                     && (tag1[TAG_BITS-1-:VC_BITS] == tag0[TAG_BITS-1-:VC_BITS]);
+      fast_ok[c] = gnt_valid[c] && !gnt[c].drop && !gnt[c].deny && room_fit[tag0]
+                   && !(busy_valid && (busy_buf == {entry_class[tag0], TILE_BITS'(c)}))
+                   && !older_behind;
+      if (fast_ok[c]) begin
+        fast_entry = tag0;
+      end
+    end
+    fast_valid = engine_idle && queue_empty && (granted_live == '0) && !drop_any
+                 && (fast_ok != '0);
+  end
+
+  // --------------------------------------------------------------------------
+  // Choice register
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      choice_valid_q <= 1'b0;
+      choice_drop_q  <= 1'b0;
+      choice_fast_q  <= 1'b0;
+      choice_tag_q   <= '0;
+    end else begin
+      choice_valid_q <= fast_valid || drop_any || (ready != '0);
+      choice_drop_q  <= !fast_valid && drop_any;
+      choice_fast_q  <= fast_valid;
+      choice_tag_q   <= fast_valid ? fast_entry : (drop_any ? drop_entry : ready_entry);
+    end
+  end
+
+  assign choice_valid = choice_valid_q;
+  assign choice_drop  = choice_drop_q;
+  assign choice_tag   = choice_tag_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -241,11 +287,11 @@ module mr_ibuf_window_send
       for (int b = 0; b < NUM_BUFS; b++) begin
         turn_q[b] <= '0;
       end
-    end else if (sel_push && !sel_drop) begin
-      last_q <= ready_entry;
+    end else if (take_turn) begin
+      last_q <= choice_tag_q;
       for (int b = 0; b < NUM_BUFS; b++) begin
-        if (entry_buf[ready_entry] == BUF_BITS'(b)) begin
-          turn_q[b] <= VC_BITS'(ready_entry / WINDOW_K) + 1'b1;
+        if (take_buf == BUF_BITS'(b)) begin
+          turn_q[b] <= VC_BITS'(choice_tag_q / WINDOW_K) + 1'b1;
         end
       end
     end

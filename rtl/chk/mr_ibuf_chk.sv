@@ -95,7 +95,6 @@ module mr_ibuf_chk
     input logic                  fast_valid,
     input logic                  sel_push,
     input logic                  start_sel,
-    input logic                  start_queue,
 
     // row interface
     input logic                      req_valid,
@@ -597,13 +596,15 @@ module mr_ibuf_chk
   assert property (@(posedge clk) disable iff (!rst_n) fast_valid |-> engine_idle && queue_empty)
   else $error("%m: fast start while the read engine is busy or the queue holds a packet");
 
-  a_fast_one_push :
-  assert property (@(posedge clk) disable iff (!rst_n) fast_valid |-> !sel_push || start_sel)
-  else $error("%m: fast start and a chosen packet pushed in one cycle");
+  // The fast packet is offered in the cycle after its grant and starts at
+  // once unless a drop was offered before it.
+  a_fast_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_valid |=> sel_push)
+  else $error("%m: fast start not offered in the cycle after its grant");
 
   a_fast_next_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) fast_valid && !start_sel |=> start_queue)
-  else $error("%m: fast start did not leave the queue in the next cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) fast_valid && !sel_push |=> start_sel)
+  else $error("%m: fast start did not start in the cycle after its grant");
 
 endmodule
 
@@ -665,16 +666,15 @@ bind mr_ibuf mr_ibuf_chk u_chk (
     .entry_older     (u_window.u_ctrl.older_q),
     .entry_route     (u_window.u_entry.route_q),
     .entry_age       (u_window.u_ctrl.age_q),
-    .room            (u_window.u_room.room_q),
+    .room            (u_window.u_fit.u_room.room_q),
     .engine_remain   (u_dispatch.remain_q),
     .engine_link     (u_dispatch.link_seen),
     .engine_drop     (u_dispatch.cur_drop),
     .engine_idle     (u_dispatch.engine_idle),
     .queue_empty     (u_dispatch.queue_empty),
-    .fast_valid      (u_dispatch.fast_valid),
+    .fast_valid      (u_window.u_send.fast_valid),
     .sel_push        (u_dispatch.sel_push),
     .start_sel       (u_dispatch.start_sel),
-    .start_queue     (u_dispatch.start_queue),
     .req_valid       (req_valid),
     .req_out_port    (req.out_port),
     .req_out_vc      (req.out_vc),

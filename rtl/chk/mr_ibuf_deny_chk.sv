@@ -34,6 +34,10 @@ module mr_ibuf_deny_chk
     input logic [   TAG_BITS-1:0] read_entry,
     input logic [NUM_ENTRIES-1:0] move_hit,
 
+    // request in its issue cycle
+    input logic                issue_valid,
+    input logic [TAG_BITS-1:0] issue_tag,
+
     // request bus
     input logic                    req_valid,
     input logic                    req_cancel,
@@ -63,8 +67,8 @@ module mr_ibuf_deny_chk
   // --------------------------------------------------------------------------
   // Request ages on the bus and requests owed after a denial
   // --------------------------------------------------------------------------
-  // The timeout that decided a cancel is the one of two cycles before it.
-  logic [TIMEOUT_BITS-1:0] timeout_q[          2];
+  // The timeout that decided a cancel is the one of three cycles before it.
+  logic [TIMEOUT_BITS-1:0] timeout_q[          3];
   logic [            31:0] on_bus_q [NUM_ENTRIES];
   logic [ NUM_ENTRIES-1:0] redo_q;
 
@@ -72,6 +76,7 @@ module mr_ibuf_deny_chk
     if (!rst_n) begin
       timeout_q[0] <= '0;
       timeout_q[1] <= '0;
+      timeout_q[2] <= '0;
       redo_q       <= '0;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         on_bus_q[e] <= '0;
@@ -79,6 +84,7 @@ module mr_ibuf_deny_chk
     end else begin
       timeout_q[0] <= reroute_timeout;
       timeout_q[1] <= timeout_q[0];
+      timeout_q[2] <= timeout_q[1];
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (req_valid && !req_cancel && (req_tag == TAG_BITS'(e))) begin
           on_bus_q[e] <= 32'd1;
@@ -123,14 +129,15 @@ module mr_ibuf_deny_chk
   a_cancel_after_timeout :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid && req_cancel |->
-      (timeout_q[1] != '0) && (on_bus_q[req_tag] >= 32'(timeout_q[1])) && req_has_alt)
+      (timeout_q[2] != '0) && (on_bus_q[req_tag] >= 32'(timeout_q[2])) && req_has_alt)
   else $error("%m: cancel of tag %0d after %0d cycles", req_tag, on_bus_q[req_tag]);
 
   // --------------------------------------------------------------------------
   // Moves without a request
   // --------------------------------------------------------------------------
   // A packet with an alternate that has not requested while four other
-  // requests of its target are pending is held back. It must move once it
+  // requests of its target are pending, the one in its issue cycle
+  // included, is held back. It must move once it
   // has been held back REROUTE_TIMEOUT cycles in a row, and not before. A run
   // in which the timeout changed is not checked.
   logic [NUM_ENTRIES-1:0] pending;
@@ -149,12 +156,14 @@ module mr_ibuf_deny_chk
       int same;
       same = 0;
       for (int j = 0; j < NUM_ENTRIES; j++) begin
-        if ((j != e) && pending[j] && (entry_route[j].out_port == entry_route[e].out_port)
+        if ((j != e) && (pending[j] || (issue_valid && (issue_tag == TAG_BITS'(j))))
+            && (entry_route[j].out_port == entry_route[e].out_port)
             && (entry_route[j].out_vc == entry_route[e].out_vc)) begin
           same++;
         end
       end
       held[e] = entry_valid[e] && entry_routed[e] && !entry_requested[e] && !entry_moving[e]
+                && !(issue_valid && (issue_tag == TAG_BITS'(e)))
                 && (entry_route[e].drop == DROP_NONE) && entry_route[e].has_alt
                 && (same >= REQ_SLOT_DEPTH);
       run_changed[e] = run_changed_q[e] || (reroute_timeout != timeout_q[0]);
@@ -306,6 +315,8 @@ bind mr_ibuf mr_ibuf_deny_chk u_deny_chk (
     .read_valid     (u_window.alt_read_valid),
     .read_entry     (u_window.read_entry),
     .move_hit       (u_window.move_hit),
+    .issue_valid    (u_window.u_pick.win_valid_q && !u_window.u_pick.win_cancel_q),
+    .issue_tag      (u_window.u_pick.win_tag_q),
     .req_valid      (req_valid),
     .req_cancel     (req.cancel),
     .req_has_alt    (req.has_alt),

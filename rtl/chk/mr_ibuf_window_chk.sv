@@ -24,7 +24,11 @@ module mr_ibuf_window_chk
     input logic                      req_valid,
     input logic                      req_cancel,
     input logic    [   TAG_BITS-1:0] req_tag,
-    input logic    [NUM_ENTRIES-1:0] req_win,
+    input logic    [NUM_ENTRIES-1:0] issue_hit,
+    input logic    [NUM_ENTRIES-1:0] grant_hit,
+    input logic                      win_valid,
+    input logic                      win_cancel,
+    input logic    [   TAG_BITS-1:0] win_tag,
     input logic                      gnt_valid [TILE_DIM],
     input mr_gnt_t                   gnt       [TILE_DIM],
 
@@ -34,8 +38,10 @@ module mr_ibuf_window_chk
     input logic [   TAG_BITS-1:0] enter_entry,
     input logic [NUM_ENTRIES-1:0] move_hit,
     input logic                   sel_push,
-    input logic                   sel_drop,
-    input logic [   TAG_BITS-1:0] sel_entry
+    input logic                   choice_valid,
+    input logic                   choice_drop,
+    input logic [   TAG_BITS-1:0] choice_tag,
+    input logic [NUM_ENTRIES-1:0] entry_cancel
 );
 
   logic [PORT_BITS-1:0] port[NUM_ENTRIES];
@@ -52,7 +58,7 @@ module mr_ibuf_window_chk
   // Request and grant order
   // --------------------------------------------------------------------------
   // Requests leave one per cycle and packets enter one per cycle, so the
-  // cycle of the choice or the entry orders them.
+  // issue cycle or the cycle of entry orders them.
   longint cycle;
   longint req_at  [NUM_ENTRIES];
   longint enter_at[NUM_ENTRIES];
@@ -67,7 +73,7 @@ module mr_ibuf_window_chk
     end else begin
       cycle <= cycle + 1;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        if (req_win[e]) begin
+        if (issue_hit[e]) begin
           req_at[e] <= cycle;
         end
         if (enter_valid && (enter_entry == TAG_BITS'(e))) begin
@@ -81,7 +87,7 @@ module mr_ibuf_window_chk
   // Counts and ranks
   // --------------------------------------------------------------------------
   // An entry that has not requested counts the pending requests of its
-  // target other than the one on the bus. A pending entry holds the number
+  // target, the one on the bus included. A pending entry holds the number
   // of pending requests of its target that went out before it.
   logic [NUM_ENTRIES-1:0] pending;
   logic [NUM_ENTRIES-1:0] count_ok;
@@ -96,9 +102,7 @@ module mr_ibuf_window_chk
       rank  = 0;
       for (int j = 0; j < NUM_ENTRIES; j++) begin
         if ((j != e) && pending[j] && (port[j] == port[e]) && (vc[j] == vc[e])) begin
-          if (!(req_valid && !req_cancel && (req_tag == TAG_BITS'(j)))) begin
-            count++;
-          end
+          count++;
           if (req_at[j] < req_at[e]) begin
             rank++;
           end
@@ -127,8 +131,64 @@ module mr_ibuf_window_chk
   else $error("%m: routed packet entered in the cycle of a move");
 
   a_moving_no_request :
-  assert property (@(posedge clk) disable iff (!rst_n) (req_win & entry_moving) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (issue_hit & entry_moving) == '0)
   else $error("%m: request before the move to the alternate");
+
+  // --------------------------------------------------------------------------
+  // Registered choice
+  // --------------------------------------------------------------------------
+  // A request is issued only while fewer than REQ_SLOT_DEPTH other requests
+  // of its target are pending, so the tile slot cannot overflow.
+  int issue_pending;
+
+  always_comb begin
+    issue_pending = 0;
+    for (int j = 0; j < NUM_ENTRIES; j++) begin
+      if (pending[j] && (TAG_BITS'(j) != win_tag) && (port[j] == port[win_tag])
+          && (vc[j] == vc[win_tag])) begin
+        issue_pending++;
+      end
+    end
+  end
+
+  a_win_not_moving :
+  assert property (@(posedge clk) disable iff (!rst_n) win_valid |-> !entry_moving[win_tag])
+  else $error("%m: entry %0d in win_q waits for its alternate", win_tag);
+
+  a_issue_slot_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_valid && !win_cancel |-> issue_pending < REQ_SLOT_DEPTH)
+  else $error("%m: request of entry %0d issued with %0d pending for its target", win_tag,
+              issue_pending);
+
+  // A cancel in win_q goes on the bus exactly when its entry was granted
+  // neither in the choice cycle nor in the issue cycle.
+  logic                cancel_seen_q;
+  logic                cancel_keep_q;
+  logic [TAG_BITS-1:0] cancel_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancel_seen_q <= 1'b0;
+      cancel_keep_q <= 1'b0;
+      cancel_tag_q  <= '0;
+    end else begin
+      cancel_seen_q <= win_valid && win_cancel;
+      cancel_keep_q <= !(entry_granted[win_tag] || grant_hit[win_tag]);
+      cancel_tag_q  <= win_tag;
+    end
+  end
+
+  a_cancel_dropped_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_seen_q |-> (req_valid == cancel_keep_q) && (entry_cancel[cancel_tag_q] == cancel_keep_q))
+  else $error("%m: cancel of entry %0d dropped or kept against its grant", cancel_tag_q);
+
+  a_choice_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      choice_valid |-> entry_valid[choice_tag] && (entry_granted[choice_tag]
+      || (choice_drop && entry_routed[choice_tag] && (entry_route[choice_tag].drop != DROP_NONE))))
+  else $error("%m: choice_q names entry %0d, which is neither granted nor dropped", choice_tag);
 
   // Drop mark only with a grant
   a_drop_granted :
@@ -165,13 +225,13 @@ module mr_ibuf_window_chk
     send_first = 1'b1;
     for (int p = 0; p < WINDOW_K; p++) begin
       logic [TAG_BITS-1:0] j;
-      j = {sel_entry[TAG_BITS-1-:VC_BITS], WIN_BITS'(p)};
-      if (live[j] && (j != sel_entry) && (enter_at[j] < enter_at[sel_entry])
-          && (vc[j][VC_BITS-1] == vc[sel_entry][VC_BITS-1])
+      j = {choice_tag[TAG_BITS-1-:VC_BITS], WIN_BITS'(p)};
+      if (live[j] && (j != choice_tag) && (enter_at[j] < enter_at[choice_tag])
+          && (vc[j][VC_BITS-1] == vc[choice_tag][VC_BITS-1])
           && (port_col(
               port[j]
           ) == port_col(
-              port[sel_entry]
+              port[choice_tag]
           ))) begin
         send_first = 1'b0;
       end
@@ -179,14 +239,14 @@ module mr_ibuf_window_chk
   end
 
   a_send_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_push && !sel_drop |-> live[sel_entry])
-  else $error("%m: entry %0d sent without a live grant", sel_entry);
+  assert property (@(posedge clk) disable iff (!rst_n) sel_push && !choice_drop |-> live[choice_tag])
+  else $error("%m: entry %0d sent without a live grant", choice_tag);
 
   a_send_vc_order :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_push && !sel_drop |-> send_first)
+  assert property (@(posedge clk) disable iff (!rst_n) sel_push && !choice_drop |-> send_first)
   else
     $error(
-        "%m: entry %0d sent ahead of an older granted packet of its VC and row buffer", sel_entry
+        "%m: entry %0d sent ahead of an older granted packet of its VC and row buffer", choice_tag
     );
 
   // --------------------------------------------------------------------------
@@ -216,7 +276,11 @@ bind mr_ibuf_window mr_ibuf_window_chk u_window_chk (
     .req_valid      (req_valid),
     .req_cancel     (req.cancel),
     .req_tag        (req.tag),
-    .req_win        (u_ctrl.req_win),
+    .issue_hit      (u_ctrl.issue_hit),
+    .grant_hit      (u_ctrl.grant_hit),
+    .win_valid      (u_pick.win_valid_q),
+    .win_cancel     (u_pick.win_cancel_q),
+    .win_tag        (u_pick.win_tag_q),
     .gnt_valid      (gnt_valid),
     .gnt            (gnt),
     .enter_valid    (enter_valid),
@@ -224,6 +288,8 @@ bind mr_ibuf_window mr_ibuf_window_chk u_window_chk (
     .enter_entry    (enter_entry),
     .move_hit       (move_hit),
     .sel_push       (sel_push),
-    .sel_drop       (sel_drop),
-    .sel_entry      (sel_entry)
+    .choice_valid   (u_send.choice_valid_q),
+    .choice_drop    (u_send.choice_drop_q),
+    .choice_tag     (u_send.choice_tag_q),
+    .entry_cancel   (u_ctrl.cancel_q)
 );
