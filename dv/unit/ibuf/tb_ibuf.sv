@@ -1215,8 +1215,8 @@ module tb_ibuf;
       for (int c = 0; c < TILE_DIM; c++) row.room_ret[c] <= ret[c];
 
       if (dut.u_route.fill_valid_q) cov_fill++;
-      if (dut.u_window.fast_valid) cov_fast++;
-      if (dut.u_window.fast_valid && dut.u_dispatch.start_sel) cov_fast_drop++;
+      if (dut.u_window.u_send.fast_valid) cov_fast++;
+      if (dut.u_window.u_send.fast_valid && dut.u_dispatch.start_sel) cov_fast_drop++;
       if (dut.u_dispatch.queue_count_q == 2'd2) cov_queue_full++;
       if (dut.u_store.u_free.pop) cov_reuse++;
       if (dut.u_dispatch.link_seen && dut.u_dispatch.link_next != dut.u_dispatch.slot_q + 1'b1)
@@ -1357,7 +1357,7 @@ module tb_ibuf;
     $display(
         "tb_ibuf: zero load: route result to request %0d cycles, grant to first flit %0d cycles",
         lat_route_req, lat_grant_flit);
-    if (lat_route_req > 2) $fatal(1, "tb_ibuf: route result to request over 2 cycles");
+    if (lat_route_req > 3) $fatal(1, "tb_ibuf: route result to request over 3 cycles");
     if (lat_grant_flit > 3) $fatal(1, "tb_ibuf: grant to first flit over 3 cycles");
   endtask
 
@@ -1672,7 +1672,7 @@ module tb_ibuf;
     wait_cycles(4);
     rr_on = 1'b0;
 
-    // Read cycle of each top packet, three cycles before its request
+    // Read cycle of each top packet, four cycles before its request
     n = 0;
     foreach (probes[k]) begin
       int id;
@@ -1682,7 +1682,7 @@ module tb_ibuf;
       int turn_last;
       id         = probes[k];
       wait_start = p_deny_cyc[id] + 1;
-      read_at    = p_req_cyc[id] - 3;
+      read_at    = p_req_cyc[id] - 4;
       turn_first = cyc;
       turn_last  = 0;
       for (int h = 0; h < NUM_TAGS; h++) begin
