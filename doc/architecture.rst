@@ -472,10 +472,10 @@ Cycle   Step
 t       mr_ibuf_window_pick chooses among the candidates and registers the
         tag of the winner in win_q, with a valid bit and a cancel bit
 t + 1   Issue cycle. mr_ibuf_window_entry reads the request fields at the
-        tag, mr_ibuf_window_ctrl loads them into the request register and
-        sets requested_q (cancel_q for a cancel), and the wait and the age
-        of the entry restart. mr_ibuf_window_count counts the request.
-        The next choice is made
+        tag and mr_ibuf_window_ctrl loads them into the request register.
+        For a request it sets requested_q and restarts the wait and the
+        age of the entry, and mr_ibuf_window_count counts the request. A
+        cancel sets only cancel_q (section 5). The next choice is made
 t + 2   The request is on the request bus, and requested_q is seen set
 ======  =====================================================================
 
@@ -740,7 +740,9 @@ k. Grant of an older packet of the same VC and row buffer in the choice
    and row buffer in the choice of that cycle.
 l. Fast start through choice_q. A grant that qualifies for the fast start
    (section 3.4) writes choice_q in its arrival cycle, unless a drop is
-   chosen in that cycle. mr_ibuf_window_ctrl takes the grant like any other,
+   chosen in that cycle. A grant whose tag1 is an older packet of the same
+   input VC never qualifies, so the fast start keeps the first dispatch
+   rule of section 3.4. mr_ibuf_window_ctrl takes the grant like any other,
    so the pool, epoch and age of the packet are read from its registers in
    the offer cycle. No other packet of the input is offered in that cycle,
    because a fast start needs no packet of the input granted.
@@ -756,7 +758,9 @@ n. REROUTE_TIMEOUT written between the choice and the bus. The value in
 mr_ibuf_window_chk asserts that moving_q never names the entry in win_q,
 that a cancel in win_q is dropped exactly when its entry is granted, that
 the count rule holds with the request in win_q counted, and that choice_q
-names a valid entry that is granted or dropped.
+names a valid entry that is granted or dropped. It also asserts the first
+dispatch rule of section 3.4 on every packet that the read engine takes,
+fast starts included.
 
 3.2 Allocation
 --------------
@@ -890,7 +894,14 @@ other packet of the input is granted and no drop is chosen, whose packet
 fits in the row buffer room and for whose buffer no reservation lands in the
 cycle, is written into choice_q in its arrival cycle in place of the
 dispatch choice (fast start). At most one packet starts so per cycle, tag0
-of the lowest tile column that qualifies. Every tag of that cycle, the fast
+of the lowest tile column that qualifies. A grant whose message also names,
+as tag1, an older packet of the same input VC does not qualify, because the
+first rule above sends that packet first. This case arises when an older
+packet is denied and moved to the target of a younger one that has already
+requested, so that its new request ranks behind. Packets of one message
+share their row buffer, a grant of another column names another row buffer,
+and any packet granted earlier rules out the fast start, so no other granted
+packet can be older in the same input VC and row buffer. Every tag of that cycle, the fast
 one included, is taken as a grant by mr_ibuf_window_ctrl, and the others
 wait for the dispatch choice. In its arrival cycle the grant only writes
 registers. In the next cycle choice_q is offered like any other choice, with
@@ -929,8 +940,8 @@ Four such requests can fill a slot, and a packet of the same input for the
 same target then cannot request at all. A packet with an alternate that has
 not requested is therefore moved without a request once its target count
 (section 3.1.2) has held it back for REROUTE_TIMEOUT cycles in a row. The
-wait restarts in every cycle in which the count, with the request on the
-bus, is below REQ_SLOT_DEPTH. When the count first holds the packet back in
+wait restarts in every cycle in which the count, with the request in its
+issue cycle, is below REQ_SLOT_DEPTH. When the count first holds the packet back in
 cycle b, its alternate is read from the descriptor RAM in cycle
 b + REROUTE_TIMEOUT, one cycle later for every other move of the input read
 first, and the move follows as for a denial. The tile takes no part, because
@@ -982,7 +993,7 @@ Denial decided in the slot                     q + REROUTE_TIMEOUT + 4
 Denial on gnt at the input                     q + REROUTE_TIMEOUT + 6
 Alternate read from the descriptor RAM         q + REROUTE_TIMEOUT + 7
 Packet moved, target count recomputed          q + REROUTE_TIMEOUT + 8
-Request on the alternate, at the earliest      q + REROUTE_TIMEOUT + 10
+Request on the alternate, at the earliest      q + REROUTE_TIMEOUT + 11
 =============================================  ==========================
 
 Further cancelled entries of the same slot are decided one per cycle after

@@ -444,7 +444,8 @@ the text of the specification now states each rule.
        two ways.
      - minor
      - A grant on gnt in g lets a request be chosen in g + 1 and be on the
-       bus in g + 2.
+       bus in g + 3. The registered request window moved the bus cycle from
+       g + 2, because a chosen request now leaves through its issue cycle.
      - unit-ibuf flow phase, 1-flit packets at 0.5 of the link rate
    * - W10
      - A stream of drops can hold back a granted packet for as long as it

@@ -1891,7 +1891,7 @@ figures are listed in the following table.
 ==============================================  ==============  ==============  =========
 Figure                                          Budget          Measured        Entry
 ==============================================  ==============  ==============  =========
-mr_ibuf route result to request                 2 cycles        2 cycles        unit-ibuf
+mr_ibuf route result to request                 3 cycles        3 cycles        unit-ibuf
 mr_ibuf grant to first flit                     3 cycles        3 cycles        unit-ibuf
 mr_ibuf intake to row bus, read engine waiting  4 cycles        4 cycles        unit-ibuf
 mr_ibuf row buffer room return to head on the   3 cycles        3 cycles        unit-ibuf

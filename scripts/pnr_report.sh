@@ -19,11 +19,12 @@ IFS=: read -r -a result_dirs <<<"${PNR_RESULTS:-build/pnr}"
 # shrink with it. mr_ibuf holds one port at every size, so its own units are
 # placed one by one instead. mr_col is past 40,000 cells even at TILE_DIM 2,
 # so it is placed by its own units, each at the size its cell count gives.
+# mr_ibuf_room is laid out inside mr_ibuf_window_fit.
 # mr_tile_switch is placed as one row buffer at full size and its crossbar
 # at TILE_DIM 2.
 reduced_dim=2
 reduced_units=" mr_tile_slots mr_tile_xbar mr_csr "
-ibuf_units=(mr_ibuf_room mr_ibuf_dispatch mr_ibuf_free mr_ibuf_route mr_ibuf_store mr_ibuf_window_entry mr_ibuf_window_fit mr_ibuf_window_ctrl mr_ibuf_window_count mr_ibuf_window_send mr_ibuf_window_pick mr_ibuf_order)
+ibuf_units=(mr_ibuf_dispatch mr_ibuf_free mr_ibuf_route mr_ibuf_store mr_ibuf_window_entry mr_ibuf_window_fit mr_ibuf_window_ctrl mr_ibuf_window_count mr_ibuf_window_send mr_ibuf_window_pick mr_ibuf_order)
 switch_units=(mr_tile_rowbuf mr_tile_xbar)
 col_units=(mr_col_alloc mr_col_load mr_col_buf mr_col_out)
 all_units=(mr_vcsel mr_adapt mr_tx mr_rx mr_route mr_cong mr_ibuf mr_csr mr_tile_slots mr_col mr_tile_switch)

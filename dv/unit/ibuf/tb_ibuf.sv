@@ -555,13 +555,13 @@ module tb_ibuf;
     end
 
     // The request must be the oldest packet of its VC and target not yet
-    // requested. A packet moved in the cycle before this request was chosen
-    // did not have its new target yet.
+    // requested. A packet denied in the cycle this request was chosen, or
+    // later, did not have its new target yet.
     id = -1;
     for (int i = vc_first[v]; i < vc_list[v].size(); i++) begin
       int c;
       c = vc_list[v][i];
-      if (id < 0 && !p_requested[c] && p_drop[c] == 0 && p_move_cyc[c] + 2 <= cyc && target_of(
+      if (id < 0 && !p_requested[c] && p_drop[c] == 0 && p_move_cyc[c] + 3 <= cyc && target_of(
               p_port[c], p_ovc[c]
           ) == target) begin
         id = c;

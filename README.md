@@ -183,7 +183,7 @@ The split is given in the following table.
 | mr_csr | whole | TILE_DIM 2 |
 | mr_tile | as mr_tile_slots and mr_tile_xbar, the crossbar of mr_tile_switch | TILE_DIM 2 |
 | mr_tile | as mr_tile_rowbuf, the row buffer of mr_tile_switch | TILE_DIM 8 |
-| mr_ibuf | as mr_ibuf_room, mr_ibuf_dispatch, mr_ibuf_free, mr_ibuf_route, mr_ibuf_store, mr_ibuf_order and the parts of the request window (mr_ibuf_window_entry, mr_ibuf_window_fit, mr_ibuf_window_ctrl, mr_ibuf_window_count, mr_ibuf_window_send and mr_ibuf_window_pick) | TILE_DIM 8 |
+| mr_ibuf | as mr_ibuf_dispatch, mr_ibuf_free, mr_ibuf_route, mr_ibuf_store, mr_ibuf_order and the parts of the request window (mr_ibuf_window_entry, mr_ibuf_window_fit with mr_ibuf_room, mr_ibuf_window_ctrl, mr_ibuf_window_count, mr_ibuf_window_send and mr_ibuf_window_pick) | TILE_DIM 8 |
 | mr_col | as mr_col_alloc, mr_col_load, mr_col_buf and mr_col_out | TILE_DIM 8 |
 | mr_top | synthesis only, for the netlist tests (`make pnr-top`) | TILE_DIM 2 |
 
