@@ -338,7 +338,8 @@ mr_cong                           Hold buffer limit 60 % at the clock tree (PRE_
 mr_col_load                       CORE_UTILIZATION 25, SDC of section 2.7.2                                        1,989 port bits on 733 um2 of cells (below)
 mr_col_out                        CORE_UTILIZATION 9, SDC of section 2.7.2                                         4,998 port bits on 1,606 um2 of cells (below)
 mr_col_alloc, mr_col_buf          SDC of section 2.7.2                                                             Crossings with no flop at either end
-mr_ibuf_window_ctrl, pick, entry  SDC of section 2.7.3                                                             Request choice across three parts with no flop
+mr_ibuf_window_ctrl, pick, entry  SDC of section 2.7.3                                                             Request choice from one part into the age pick of another
+mr_ibuf_window_count              SDC of section 2.7.3                                                             Count rule into the age pick of mr_ibuf_window_pick
 mr_ibuf_store                     SDC of section 2.9, clk_send at 190 ps                                           Clock tree of 24 RAM macros
 mr_top                            SYNTH_HIERARCHICAL 1, SYNTH_MINIMUM_KEEP_SIZE 10000, ABC_AREA 1, DFF_MAP_FILE    Netlist tests (section 2.6)
                                   ``syn/pnr/mr_top_dff.v``
@@ -706,10 +707,12 @@ Unit                  Size  State
 ====================  ====  ================================================================================
 mr_cong               full  Detailed router out of memory in four runs, a miss with its best figure (section 2.7.1)
 mr_col_out            full  Stopped by hand in detailed routing at 11.4 GB on that revision (routed clean later, section 2.10)
-mr_ibuf_window_entry  full  Not laid out with its request choice budgets
-mr_ibuf_window_ctrl   full  Setup fails by 50.3 ps and hold by 34.8 ps at WC with the request choice budgets
-mr_ibuf_window_count  full  No result, in detailed routing when this release was taken
-mr_ibuf_window_send   full  Setup fails by 70.0 ps on a path with no flop, no boundary of its own
+mr_ibuf_window_entry  full  Not laid out since the registered boundaries (section 2.7.3)
+mr_ibuf_window_fit    full  Not laid out since mr_ibuf_room moved into it (section 2.8)
+mr_ibuf_window_ctrl   full  Not laid out since the registered boundaries (section 2.7.3)
+mr_ibuf_window_count  full  Not laid out since the registered boundaries (section 2.7.3)
+mr_ibuf_window_pick   full  Not laid out since the registered boundaries (section 2.7.3)
+mr_ibuf_window_send   full  Not laid out since the registered boundaries (section 2.7.4)
 ====================  ====  ================================================================================
 
 2.7.1 mr_cong
@@ -851,122 +854,65 @@ by 90.4 ps and this SDC by 35.4 ps.
 2.7.3 Request choice
 ~~~~~~~~~~~~~~~~~~~~
 
-The request choice of mr_ibuf_window crosses three parts with no flop.
-mr_ibuf_window_ctrl forms the candidates (pick_cand) from its entry flags and
-the fields of mr_ibuf_window_entry, mr_ibuf_window_pick takes the oldest
-candidate of each VC and then the oldest VC, and the winner returns in the
-same cycle to the request, age, wait and cancel registers of
-mr_ibuf_window_ctrl, while the winning VC and place select the request
-fields in mr_ibuf_window_entry. The SDCs of the three parts give the ports
-of the choice the budgets listed in the following table, which add up to the
-period at each crossing. An output that the next part takes without a flop
-is captured by clk_recv with the 70 ps of clk_send, so that the receiver
-starts where the budget of the sender ends. The ports of
-mr_ibuf_window_pick that come from flops (older and age) keep the shared
-budgets.
+The request choice ends at win_q in mr_ibuf_window_pick, and the request
+fields are read from win_q in the next cycle and end at the request register
+of mr_ibuf_window_ctrl (the Microarchitecture document, section 3.1.6). The
+one-cycle path of the choice therefore crosses two parts, from the candidate
+sets of mr_ibuf_window_ctrl or the count rule of mr_ibuf_window_count into
+the age pick. Only the ports of that path keep budgets of their own, listed
+in the following table, and every other port of the three parts takes the
+shared budget of section 1.2.
 
-====================  =======================================================================  ==================
-Part                  Ports                                                                    Maximum delay
-====================  =======================================================================  ==================
-mr_ibuf_window_entry  entry_has_alt (outputs)                                                  80 % of the period
-mr_ibuf_window_ctrl   entry_has_alt                                                            20 %
-mr_ibuf_window_ctrl   pick_cand (outputs)                                                      53 %, to clk_recv
-mr_ibuf_window_pick   cand                                                                     47 %
-mr_ibuf_window_pick   win, any, vc_win (outputs)                                               10 %, to clk_recv
-mr_ibuf_window_ctrl   pick_win, pick_any, pick_vc                                              90 %
-mr_ibuf_window_entry  pick_vc                                                                  90 %
-mr_ibuf_window_pick   vc_place (outputs)                                                       35 %, to clk_recv
-mr_ibuf_window_ctrl   pick_place                                                               65 %
-mr_ibuf_window_entry  pick_place                                                               65 %
-mr_ibuf_window_entry  pick_port, pick_out_vc, pick_length, pick_has_alt, pick_order (outputs)  0 %, to clk_recv
-mr_ibuf_window_ctrl   pick_port, pick_out_vc, pick_length, pick_has_alt, pick_order            100 %
-====================  =======================================================================  ==================
+====================  ===============================  ==================
+Part                  Ports                            Maximum delay
+====================  ===============================  ==================
+mr_ibuf_window_entry  entry_has_alt (outputs)          80 % of the period
+mr_ibuf_window_ctrl   entry_has_alt                    20 %
+mr_ibuf_window_ctrl   req_cand, cancel_cand (outputs)  53 %, to clk_recv
+mr_ibuf_window_count  slot_ok (outputs)                53 %, to clk_recv
+mr_ibuf_window_pick   req_cand, cancel_cand, slot_ok   47 %
+====================  ===============================  ==================
 
-The budgets come from the window synthesized with its seven parts kept as
-modules (SYNTH_HIERARCHICAL 1, SYNTH_MINIMUM_KEEP_SIZE above the window and
-SYNTH_KEEP_MODULES naming the parts as slang does, for example
-``mr_ibuf_window_pick$mr_ibuf_window.u_pick``, set in a file because the
-shell of the flow expands a dollar sign), in 6 minutes and 0.55 GB, and
-timed with OpenSTA at WC with ideal clocks and ``syn/mr_unit.sdc`` at the
-window ports. The worst paths through mr_ibuf_window_pick are listed in the
-following table with the time in each part in ps. order_hold starts at
-775.9 ps, as the shared budget gives it.
+The budgets of the winner (win, any, vc_win), its place and the request
+fields were retired, because those ports now start at win_q or end at the
+request register. mr_ibuf_window_count gets a layout config of its own for
+slot_ok. The parts have not been synthesized or laid out with these budgets.
+The earlier attempts, with the winner returning to mr_ibuf_window_ctrl and
+selecting the fields in mr_ibuf_window_entry in the cycle of the choice, are
+listed in the following table.
 
-==============  =============================  ====  ====  =====  ====  =====
-Path            Ends                           ctrl  pick  entry  ctrl  Slack
-==============  =============================  ====  ====  =====  ====  =====
-Through win     order_hold[15] to wait_q[117]  317   965          203   81.7
-Through vc_win  order_hold[15] to req[10]      317   903   198    29    111.3
-==============  =============================  ====  ====  =====  ====  =====
-
-Timed alone, mr_ibuf_window_ctrl takes 570 ps from entry_has_alt to
-pick_cand, because the cancel candidates of all 64 entries are reduced to
-one flag that selects between two candidate sets, and 227 to 327 ps from the
-other inputs. entry_has_alt leaves route_q through one buffer 135 ps after
-the clock, so it gets the early budget. mr_ibuf_window_pick takes 961 ps
-from cand to win, of the 1,012 ps its budget leaves, and
-mr_ibuf_window_entry 275 ps from pick_vc to the fields, against 235 ps that
-its timing repair must make up. The candidates are due at 47 % because the
-other inputs keep the shared 30 %, which leaves mr_ibuf_window_ctrl 400 ps.
-pick_win (266 ps to the wait registers plus setup, 2,454 ps after the edge
-with ideal clocks) and the fields (about 30 ps to the request register)
-close only with the insertion delay of the tree of mr_ibuf_window_ctrl (173
-to 208 ps at WC in its earlier layout), as every input path does.
-
-mr_ibuf_window_pick passes with these budgets. mr_ibuf_window_ctrl fails
-setup at WC by 50.3 ps from order_hold[13], which reaches pick_cand[54]
-450 ps after the shared input budget against the 400 ps of the split, and by
-14.1 ps from pick_win[18] to age_q. It fails hold at WC by 34.8 ps from
-pick_port to the request register, whose clock arrives 195.6 ps after the
-edge. The fields change early, when route_q changes, and settle late, when
-pick_vc arrives, so the hold buffers of the early path also delay a late
-path whose budget ends at the clock edge, and only a part that holds both
-the read and the register could pad the early path alone. The request
-choice therefore does not close part by part, although the window meets it
-in synthesis with 111 ps to spare, and mr_ibuf_window_entry was not laid out
-with its budgets. Reading the request fields in the next cycle from the
-registered tag would take the read off this path, and laying out the window
-as one block with its parts as macros (section 2.8) would time the path
-whole. Neither has been done. The earlier layouts of the three parts, with
-the shared boundary, are listed in the following table.
-
-====================  ==================================================================  ======================
-Part                  Best figure                                                         End
-====================  ==================================================================  ======================
-mr_ibuf_window_ctrl   Passed, 29,456 cells, 28.4 ps of setup slack at WC, 59 min, 9.1 GB  Request choice budgets
-mr_ibuf_window_pick   Setup -66.9 ps at WC from cand to win                               Request choice budgets
-mr_ibuf_window_entry  Passed, 14.6 ps of setup slack at WC                                Request choice budgets
-====================  ==================================================================  ======================
+==========================  ==========================================================  ===================================
+Boundary                    Result                                                      Cause
+==========================  ==========================================================  ===================================
+Shared budget               ctrl passed (28.4 ps at WC, 29,456 cells, 59 min, 9.1 GB),  Choice crossed three parts with no
+                            pick failed setup by 66.9 ps from cand to win, entry        flop
+                            passed (14.6 ps)
+Request choice budgets      pick passed, ctrl failed setup by 50.3 ps (order_hold to    Fields changed early and settled
+                            pick_cand) and hold by 34.8 ps (pick_port to the request    late, so hold padding delayed the
+                            register), entry not laid out                               late path
+==========================  ==========================================================  ===================================
 
 2.7.4 Dispatch choice
 ~~~~~~~~~~~~~~~~~~~~~
 
-mr_ibuf_window_send keeps the shared SDC and fails setup at WC by 70.0 ps
-from busy_buf to sel_entry. Its worst paths through the window, timed as in
-section 2.7.3, are listed in the following table with the time in ps before,
-in and after the part.
+mr_ibuf_window_send registers its choice and the fast start in choice_q, so
+every output leaves a flop and the read addresses of mr_ibuf_window_entry and
+mr_ibuf_window_ctrl depend only on choice_q. ``scripts/window_paths.sh``
+finds no path from an input of the part to an output. The paths that end at
+choice_q still start in another part: room_fit_next from the room counters
+in mr_ibuf_window_fit, drop_cand and granted_new from mr_ibuf_window_ctrl,
+and the grants at the window input. They take the shared budget, which does
+not add up to the period on a path with logic on both sides, and no budgets
+of their own have been set. The part has not been laid out since the change.
+The earlier attempt is listed in the following table.
 
-==============  =================  =================================  ======  ====  =====  ======
-From            Through            To                                 Before  send  After  Slack
-==============  =================  =================================  ======  ====  =====  ======
-entry_buf[179]  sel_entry, ctrl    sel_age[9]                         145     950   477    74.8
-entry_buf[179]  sel_entry, entry   sel_route[38]                      145     950   457    94.7
-gnt[10]         fast_entry, ctrl   sel_age[9]                         776     828   516    -489.8
-gnt[10]         fast_entry, entry  busy_buf register of mr_ibuf_room  776     828   492    221.0
-==============  =================  =================================  ======  ====  =====  ======
-
-The inputs of the dispatch choice come from flops of mr_ibuf_window_entry
-(entry_buf, entry_class), mr_ibuf_room (busy_buf), mr_ibuf_window_fit
-(room_fit) and mr_ibuf_window_ctrl (granted_live, drop_cand) within 100 to
-200 ps, and its outputs select the fields of the sent packet through reads
-of all 64 entries in mr_ibuf_window_entry and mr_ibuf_window_ctrl. The fast
-start takes a grant from a window input at 30 % of the period to sel_age
-490 ps after the 70 % at which the shared budget wants the window outputs,
-although the same path meets the room register inside the window with 221 ps
-to spare and reaches the queue register of mr_ibuf_dispatch through one
-select. A split of these paths needs budgets and layouts in
-mr_ibuf_window_entry, mr_ibuf_room, mr_ibuf_window_fit, mr_ibuf_window_ctrl
-and mr_ibuf_dispatch as well, which has not been done.
+==============  ========================================================  ====================================
+Boundary        Result                                                    Cause
+==============  ========================================================  ====================================
+Shared budget   Setup failed by 70.0 ps from busy_buf to sel_entry, and   The choice drove the read
+                the window path from gnt through fast_entry to sel_age    multiplexers of entry and ctrl in
+                by 489.8 ps                                               its own cycle
+==============  ========================================================  ====================================
 
 2.8 Request window
 ------------------
@@ -1025,43 +971,61 @@ positions, the most of any part. Of the time of mr_ibuf_window_entry,
 10 min 50 s went to writing the OpenDB database, with 5 s of user CPU time,
 while the machine was short of memory.
 
-The split changes no behaviour. ``scripts/equiv_window.sh 3098c57`` reads
-the window of the working tree and of revision 3098c57, the last before the
-split, at full size with read_slang and the slang settings of the flow,
-flattens each, maps it to an AIG in Yosys with every flop starting at 0 and
-writes it with write_aiger. It matches the flops of the two netlists by
-name, with the prefix of the part instances (u_ctrl, u_entry and u_fit by
-default) dropped, and the cec command of ABC proves the output and
-next-state functions equal. Every register of the window has a synchronous
-reset, so equal functions at matched flops give equal outputs for every
-input sequence from reset. All 5,758 flops were matched, and the check
-passed with 8.9 s in ABC and 4 minutes in all. It fails on a copy with
-mutant M56 applied, and cec fails on the new netlist with its flops in the
-order that Yosys wrote them. dsec on the same netlists without the matching
-ran for 32 minutes, 13 on the CPU, without an answer and was stopped. The
-checks listed in the following table were also run on the split RTL.
+The split itself changed no behaviour, which ``scripts/equiv_window.sh``
+proved against revision 3098c57, the last before the split. The script reads
+the window of the working tree and of the given revision at full size with
+read_slang and the slang settings of the flow, flattens each, maps it to an
+AIG in Yosys with every flop starting at 0, matches the flops of the two
+netlists by name with the prefix of the part instances dropped, and proves
+the output and next-state functions equal with the cec command of ABC.
 
-=======================================================================  ================
-Check                                                                    Result
-=======================================================================  ================
-``make lint``                                                            Passed
-``scripts/elab.sh mr_ibuf 8``, ``mr_ibuf_window 8`` and ``mr_top 2``     Passed
-unit-ibuf, ``TEST_FILTER='^unit-ibuf$' scripts/run_tests.sh``            Passed in 948 s
-top2-window-mix, top2-window-target, top2-window-deny, top2-hold-window  Passed
-top2-smoke, top2-adaptive-zero                                           Passed
-``scripts/mutant_run.sh`` M01, M03, M44, M53 and M56                     Every row killed
-=======================================================================  ================
+That proof no longer applies. The registered boundaries (the
+Microarchitecture document, section 3.1.6) add win_q and choice_q, put the
+request on the bus one cycle later, move the wait, age and count updates to
+the issue cycle and replace the fast start port by choice_q, so the window
+is not equivalent to any revision before them by design. The script stays
+for changes that keep the behaviour, run against the last revision with the
+registered boundaries. The registered window is checked instead by
+``scripts/window_paths.sh``, the bound checkers and the tests listed in the
+following table, run on the RTL of this release.
 
-The six top2 tests ran with ``TEST_FILTER`` on a build-td2 of the split RTL.
-The five mutant rows are those whose lines moved to
-``rtl/mr_ibuf_window_ctrl.sv``. The other units of ``make elab`` were not
-elaborated again, because their files did not change.
+========================================================================  ====================================
+Check                                                                     Result
+========================================================================  ====================================
+``scripts/window_paths.sh``                                               RESULT_PATHS
+``scripts/lint.sh mr_top``                                                RESULT_LINT
+``scripts/elab.sh mr_ibuf 8``                                             RESULT_ELAB
+``make unit-ibuf DIM=2`` at seeds 1, 2 and 3                              RESULT_UNIT
+build-td2 and the top2 tests of the window, flow, latency, uniform        RESULT_TOP2
+traffic, adaptive routing and link down
+========================================================================  ====================================
 
-Paths of one cycle cross between the parts, some more than once, and the
-worst path of the mr_ibuf synthesis (section 1.4) is one of them. Each part
-times only its share against the budgets of section 1.2, so parts that pass
-do not show that the window meets 425 MHz, and the flat synthesis of mr_ibuf
-remains the timing evidence for these paths. The hierarchical blocks of the
+The earlier checks of the window structure are listed in the following
+table, one row per attempt.
+
+==============================  ==================================================================  =================================
+Structure                       Check                                                               Result
+==============================  ==================================================================  =================================
+Split into parts, choices in    ``scripts/equiv_window.sh 3098c57``, 5,758 flops matched            Proved equal, 8.9 s in ABC and
+the cycle of their inputs                                                                           4 min in all. Fails with mutant
+                                                                                                    M56 and without the matching
+Split into parts, choices in    dsec without the flop matching                                      No answer after 32 min, stopped
+the cycle of their inputs
+Split into parts, choices in    make lint, elab of mr_ibuf, mr_ibuf_window and mr_top 2,            Passed, unit-ibuf in 948 s, every
+the cycle of their inputs       unit-ibuf, six top2 tests, mutants M01, M03, M44, M53 and M56       mutant row killed
+==============================  ==================================================================  =================================
+
+The synthesis figures of the parts above were taken before mr_ibuf_room
+moved into mr_ibuf_window_fit and before win_q and choice_q were added. The
+parts have not been synthesized again.
+
+Paths of one cycle still cross from one part into another, each starting
+or ending at a flop, and the worst path of the mr_ibuf synthesis (section
+1.4) was one of them before the registered boundaries. Each part times only
+its share against the budgets of section 1.2, so parts that pass do not show
+that the window meets 425 MHz where a crossing has logic on both sides
+(sections 2.7.3 and 2.7.4), and the flat synthesis of mr_ibuf remains the
+timing evidence for these paths. It has not been run again on this RTL. The hierarchical blocks of the
 flow (BLOCKS) would lay out the window with its parts as hard macros and time
 these paths through their models, but they do not fit ``scripts/pnr.sh`` as
 they stand, for the following reasons:

@@ -362,6 +362,7 @@ Testbench build       build-td2                           1800 s
 Coverage              coverage                            5400 s  the five unit
                                                                   entries
 Lint and elaboration  lint, elab                          3600 s
+Window boundaries     window-paths                        300 s
 Reference model       tb-model                            300 s
 TILE_DIM 2            58 top-level tests                  600 s   build-td2
                                                                   (needs)
@@ -372,7 +373,8 @@ port                  credit-edge, event-burst and                (needs)
                       gnt-cap-range
 ====================  ==================================  ======  ===============
 
-The 100 entries lint and elaborate the design (section 8), run the five unit
+The 101 entries lint and elaborate the design (section 8), check the flops
+at the boundaries of the request window parts, run the five unit
 testbenches and the reference model self-test, and build the top-level
 testbench at TILE_DIM 2 for its 88 tests. These are directed and random, with
 errors, backpressure and resets under traffic, and include seed variants of
@@ -2156,6 +2158,16 @@ of the Microarchitecture document. M01, M03, M44, M53 and M56 moved with
 their lines to ``rtl/mr_ibuf_window_ctrl.sv`` when the request window was
 split for layout (the Implementation document, section 2.8), and each was
 run again there with ``scripts/mutant_run.sh`` and killed by unit-ibuf.
+
+M51, M52, M54 and M55 left the table when the registered boundaries of the
+request window (section 3.1.6 of the Microarchitecture document) removed
+their lines, and M01, M03, M44, M53 and M56 moved with their lines. M64 to
+M67 were drawn with seed 31 by the command below, on the lines of the
+registered request and dispatch choices.
+
+::
+
+   scripts/mutants_draw.sh 31 'mr_ibuf_window:4:issue|choice|take|win_|cancel_drop'
 
 6.3 Outcomes
 ------------

@@ -200,6 +200,7 @@ module tb_ibuf;
   int cov_fast;
   int cov_fast_drop;
   int cov_two;
+  int cov_two_held;
   int cov_gdrop;
   int cov_rdrop;
   int cov_early;
@@ -1161,6 +1162,7 @@ module tb_ibuf;
           int      t;
           int      id0;
           int      id1;
+          bit      skip_deny;
           t                 = cands[urand(0, cands.size()-1)];
           id0               = target_q[t].pop_front();
           id1               = -1;
@@ -1170,7 +1172,16 @@ module tb_ibuf;
           grant.pool        = chance(50);
           grant.epoch       = chance(50);
           grant.drop        = chance(gdrop_pct);
-          if (target_q[t].size() != 0 && p_ready_at[target_q[t][0]] <= cyc + 1 + int'(lane_gap != 0) && chance(
+          // The slot of a cancelled request is off its lane until the denial,
+          // so no grant passes over it to a later request of its target.
+          skip_deny = 1'b0;
+          foreach (deny_q[c][k]) begin
+            if (answer_target[deny_q[c][k]] == t && p_req_cyc[deny_q[c][k]] > p_req_cyc[id0])
+              skip_deny = 1'b1;
+          end
+          if (skip_deny) cov_two_held++;
+          if (target_q[t].size() != 0 && !skip_deny
+              && p_ready_at[target_q[t][0]] <= cyc + 1 + int'(lane_gap != 0) && chance(
                   two_pct
               )) begin
             id1        = target_q[t].pop_front();
@@ -2020,6 +2031,7 @@ module tb_ibuf;
     cov_fast            = 0;
     cov_fast_drop       = 0;
     cov_two             = 0;
+    cov_two_held        = 0;
     cov_gdrop           = 0;
     cov_rdrop           = 0;
     cov_early           = 0;
@@ -2099,8 +2111,8 @@ module tb_ibuf;
         "tb_ibuf: coverage: window fills %0d, fast starts %0d, fast starts behind a drop %0d, queue full %0d",
         cov_fill, cov_fast, cov_fast_drop, cov_queue_full);
     $display(
-        "tb_ibuf: coverage: two-tag grants %0d, drop grants %0d, route drops %0d, requests that fill a slot %0d",
-        cov_two, cov_gdrop, cov_rdrop, cov_slot_full);
+        "tb_ibuf: coverage: two-tag grants %0d, held behind a denial %0d, drop grants %0d, route drops %0d, requests that fill a slot %0d",
+        cov_two, cov_two_held, cov_gdrop, cov_rdrop, cov_slot_full);
     $display("tb_ibuf: coverage: early tails %0d, truncation on last flit %0d, closing flits %0d",
              cov_early, cov_form_tail, cov_form_extra);
     $display(
