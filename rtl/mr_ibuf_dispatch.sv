@@ -96,13 +96,13 @@ module mr_ibuf_dispatch
   assign queue_empty = queue_count_q == '0;
 
   always_comb begin
-    sel_pkt.slot    = sel_slot;
-    sel_pkt.length  = sel_length;
-    sel_pkt.route   = sel_route;
-    sel_pkt.pool    = sel_pool;
-    sel_pkt.epoch   = sel_epoch;
-    sel_pkt.age     = sel_age;
-    sel_pkt.down    = sel_down;
+    sel_pkt.slot   = sel_slot;
+    sel_pkt.length = sel_length;
+    sel_pkt.route  = sel_route;
+    sel_pkt.pool   = sel_pool;
+    sel_pkt.epoch  = sel_epoch;
+    sel_pkt.age    = sel_age;
+    sel_pkt.down   = sel_down;
   end
 
   // --------------------------------------------------------------------------

@@ -225,10 +225,10 @@ module mr_ibuf_window
   // --------------------------------------------------------------------------
   // Row buffer room
   // --------------------------------------------------------------------------
-  logic       busy_valid;
+  logic                      busy_valid;
   logic       [BUF_BITS-1:0] busy_buf;
-  entry_vec_t room_fit;
-  entry_vec_t room_fit_next;
+  entry_vec_t                room_fit;
+  entry_vec_t                room_fit_next;
 
   mr_ibuf_window_fit u_fit (
       .clk          (clk),

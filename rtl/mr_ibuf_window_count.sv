@@ -76,7 +76,7 @@ module mr_ibuf_window_count
     return result;
   endfunction
 
-  count_t                   count_q    [NUM_ENTRIES];
+  count_t                   count_q      [NUM_ENTRIES];
   logic   [NUM_ENTRIES-1:0] pending;
   logic   [NUM_ENTRIES-1:0] counted;
 
@@ -189,7 +189,7 @@ module mr_ibuf_window_count
         count_update[e] = count_update[e] + 1'b1;
       end
 
-      fresh[e] = enter_hit[e] || route_hit[e] || move_hit[e];
+      fresh[e]   = enter_hit[e] || route_hit[e] || move_hit[e];
       count_d[e] = count_update[e];
       if (enter_hit[e]) begin
         count_d[e] = desc_count;

@@ -232,18 +232,19 @@ module mr_ibuf_window_send
   always_comb begin
     fast_entry = '0;
     for (int c = TILE_DIM - 1; c >= 0; c--) begin
-      logic [TAG_BITS-1:0] tag0;
-      logic [TAG_BITS-1:0] tag1;
-      logic                older_behind;
+      logic [ TAG_BITS-1:0] tag0;
+      logic [ TAG_BITS-1:0] tag1;
+      logic [NUM_PAIRS-1:0] vc_older;
+      logic                 older_behind;
       tag0 = gnt[c].tag0;
       tag1 = gnt[c].tag1;
+      vc_older = older[tag0[TAG_BITS-1-:VC_BITS]];
       older_behind = 1'b0;
       for (int p = 0; p < WINDOW_K; p++) begin
         for (int q = 0; q < WINDOW_K; q++) begin
           if ((p != q) && (tag1[WIN_BITS-1:0] == WIN_BITS'(p))
-              && (tag0[WIN_BITS-1:0] == WIN_BITS'(q))
-              && place_before(older[tag0[TAG_BITS-1-:VC_BITS]], p, q)) begin
-            older_behind = 1'b1;
+              && (tag0[WIN_BITS-1:0] == WIN_BITS'(q))) begin
+            older_behind = place_before(vc_older, p, q);
           end
         end
       end
@@ -256,8 +257,7 @@ module mr_ibuf_window_send
         fast_entry = tag0;
       end
     end
-    fast_valid = engine_idle && queue_empty && (granted_live == '0) && !drop_any
-                 && (fast_ok != '0);
+    fast_valid = engine_idle && queue_empty && (granted_live == '0) && !drop_any && (fast_ok != '0);
   end
 
   // --------------------------------------------------------------------------

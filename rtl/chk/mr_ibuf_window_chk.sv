@@ -158,8 +158,10 @@ module mr_ibuf_window_chk
   a_issue_slot_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       win_valid && !win_cancel |-> issue_pending < REQ_SLOT_DEPTH)
-  else $error("%m: request of entry %0d issued with %0d pending for its target", win_tag,
-              issue_pending);
+  else
+    $error(
+        "%m: request of entry %0d issued with %0d pending for its target", win_tag, issue_pending
+    );
 
   // A cancel in win_q goes on the bus exactly when its entry was granted
   // neither in the choice cycle nor in the issue cycle.

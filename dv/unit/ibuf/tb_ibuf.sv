@@ -1174,7 +1174,7 @@ module tb_ibuf;
           grant.drop        = chance(gdrop_pct);
           // The slot of a cancelled request is off its lane until the denial,
           // so no grant passes over it to a later request of its target.
-          skip_deny = 1'b0;
+          skip_deny         = 1'b0;
           foreach (deny_q[c][k]) begin
             if (answer_target[deny_q[c][k]] == t && p_req_cyc[deny_q[c][k]] > p_req_cyc[id0])
               skip_deny = 1'b1;
