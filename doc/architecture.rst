@@ -1052,8 +1052,9 @@ mr_ibuf_deny_chk  A denial names an entry that is requested, not granted and
                   requests again before it is granted or leaves the window.
                   A cancel leaves at least REROUTE_TIMEOUT cycles after its
                   request. A packet with an alternate that its target count
-                  holds back moves without a request once it has been held
-                  back REROUTE_TIMEOUT cycles in a row, and not before.
+                  holds back, with the request in its issue cycle counted,
+                  moves without a request once it has been held back
+                  REROUTE_TIMEOUT cycles in a row, and not before.
                   An alternate is read in every cycle in which a move
                   waits, and only for a waiting move. Every move is read
                   within NUM_ENTRIES cycles of the start of its wait, and

@@ -1079,3 +1079,13 @@ output and GNT_CAP at c of 54 or more, no head waits longer than
 9 (S - 1) + c + 28 cycles. That is 640 cycles at full size with the reset
 value and 714 cycles with GNT_CAP at 128, so the 640-cycle figure is not
 assured for a cap above 54.
+
+The registered request window (the Microarchitecture document, section
+3.1.6) puts a request on the bus three cycles after its route result rather
+than two, and the bound still holds. A packet that waits behind others of
+its input has requested before it becomes the oldest, so the extra cycle
+does not reach its wait. A packet that arrives when none is waiting gains
+the cycle in the fixed part of the bound, whose zero-load path is now 21
+cycles against the 28 allowed. top2-hotspot-late measured 79 cycles for
+the first packet of the late input, one more than before, against its
+bound of 100.

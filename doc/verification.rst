@@ -1870,11 +1870,12 @@ Entry              Senders  Bound   Late input, first head  Late input,  Other  
                                                             longest      inputs,
                                                                          longest
 =================  =======  ======  ======================  ===========  ===========  ======
-top2-hotspot-late  3        100     78, behind 8 heads      78           36           pass
+top2-hotspot-late  3        100     79, behind 8 heads      79           36           pass
 top4-hotspot-late  15       208     186, behind 20 heads    186          144          pass
 =================  =======  ======  ======================  ===========  ===========  ======
 
-All values are in cycles. At TILE_DIM 2 the test cannot tell the fixed ages
+All values are in cycles. The TILE_DIM 2 row was run again with the
+registered request window, and the TILE_DIM 4 row was not. At TILE_DIM 2 the test cannot tell the fixed ages
 of review finding S3 from ages that start at window entry. The four-packet
 windows of the two other senders hold no more packets than GNT_CAP and one
 packet per sender, so both give about the same wait. At TILE_DIM 4 the
