@@ -1903,9 +1903,9 @@ mr_ibuf row bus rate, two VCs backlogged,       0.95 flit per   1.00            
 1 to 9 flits                                    cycle
 mr_ibuf row bus rate, one VC backlogged,        0.95 flit per   1.00            unit-ibuf
 1 to 9 flits                                    cycle
-mr_ibuf one flow under the lane timing,         0.5 flit per    0.503 and       unit-ibuf
-1-flit packets, one class and both classes      cycle           0.904
-mr_ibuf one flow under the lane timing,         0.9 flit per    0.989           unit-ibuf
+mr_ibuf one flow under the lane timing,         0.5 flit per    0.500 and       unit-ibuf
+1-flit packets, one class and both classes      cycle           0.857
+mr_ibuf one flow under the lane timing,         0.9 flit per    0.990           unit-ibuf
 2 to 9 flits, lower of one class and both       cycle
 classes
 mr_tile request to lane                         2 cycles        2 cycles        unit-tile
@@ -1916,8 +1916,13 @@ mr_col column buffer to mr_tx                   2 cycles        2 cycles        
 mr_tx output register                           1 cycle         1 cycle         unit-col
 ==============================================  ==============  ==============  =========
 
+The mr_ibuf figures are those of seed 1 with the registered request window.
+Seeds 2 and 3 gave the same budgets, 0.500 with 1-flit packets on one class,
+0.920 and 0.789 on both, and at least 0.990 with 2 to 9 flits. The 1-flit
+flow on one class meets its 0.5 with no slack.
+
 At the top level, one flow from one input to one output VC reaches 0.50 of
-the link rate with 1-flit packets on one class and 0.88 on both, and at
+the link rate with 1-flit packets on one class and 0.90 on both, and at
 least 0.99 with 2 to 9 flits (top2-flow). The 1-flit figure is the most that
 a lane granted two requests every four cycles allows.
 

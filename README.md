@@ -86,7 +86,9 @@ which changes grants only after GNT_CAP is lowered below the granted and
 unsent flits (the Interface Specification, section 7.2), and the metric
 buses of mr_cong, one per tile row and fanned out to the inputs in mr_top
 with the same register stages. The full-size figures were not measured
-again on them.
+again on them. The registered request window (the Microarchitecture
+document, section 3.1.6) adds one cycle from a route result to its request,
+and the full-size figures were not measured again on it either.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -98,13 +100,15 @@ again on them.
 | Every port idle, packets nonminimal | at most 2 % | 0.03 % (1 of 4,000) | make perf-adaptive |
 | Free list, tile arbiter and credit counter proofs | proved at small sizes | 8 of 8 proved unbounded (the three tile switch proofs and the lanes at TILE_DIM 2 with 2-bit ages), covers reached, on the RTL of this release | make formal |
 
-On the RTL of this release the same tests at TILE_DIM 2 (4 ports, seed 1,
-`bash dv/tb/run.sh 2 TEST 1` with TEST one of perf-latency, perf-uniform,
-perf-hotspot and perf-adaptive) gave a zero-load latency of 20 cycles, an
-accepted throughput of 0.954, a longest hot-spot head wait of 27 cycles with
-3 senders, 100.0 % nonminimal (185 of 185) with the global port held and
-0.00 % (0 of 1,000) idle. These reduced sizes do not stand for the full-size
-requirement.
+On the RTL before the registered request window the same tests at TILE_DIM
+2 (4 ports, seed 1, `bash dv/tb/run.sh 2 TEST 1` with TEST one of
+perf-latency, perf-uniform, perf-hotspot and perf-adaptive) gave a zero-load
+latency of 20 cycles, an accepted throughput of 0.954, a longest hot-spot
+head wait of 27 cycles with 3 senders, 100.0 % nonminimal (185 of 185) with
+the global port held and 0.00 % (0 of 1,000) idle. With the registered
+window, perf-latency gives 21 cycles and perf-uniform 0.948, and perf-hotspot
+and perf-adaptive were not run again. These reduced sizes do not stand for
+the full-size requirement.
 
 The unit latency and rate budgets, coverage and the mutant check are
 reported in the Verification document, sections 4 to 6, and synthesis and
