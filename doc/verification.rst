@@ -2175,6 +2175,12 @@ registered request and dispatch choices.
 
    scripts/mutants_draw.sh 31 'mr_ibuf_window:4:issue|choice|take|win_|cancel_drop'
 
+``scripts/mutant_run.sh`` killed M64 to M66 and the five moved rows with
+unit-ibuf. M67 survived, because the reset value of win_cancel_q is never
+read without win_valid_q, and it is waived with M24, which uses both
+waivers. An eqy proof of the whole window did not finish its preparation in
+8 minutes and was stopped.
+
 6.3 Outcomes
 ------------
 

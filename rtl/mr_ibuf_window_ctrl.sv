@@ -330,7 +330,7 @@ module mr_ibuf_window_ctrl
     req_d.tag      = win_tag;
     req_d.has_alt  = req_has_alt;
     req_d.order    = req_order;
-    req_d.cancel   = win_cancel;
+    req_d.cancel   = win_valid && win_cancel;
   end
 
   always_ff @(posedge clk) begin
