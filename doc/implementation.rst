@@ -994,13 +994,13 @@ Check                                                      Result
 =========================================================  ==================================================
 ``scripts/window_paths.sh``                                Passed, 62 crossings, none without a flop, no path
                                                            through mr_ibuf_window_send, 40 to 78 s
-``scripts/lint.sh mr_top``                                 RESULT_LINT
+``scripts/lint.sh mr_top``                                 Passed, Verilator and slang, 18 min
 ``scripts/elab.sh`` of mr_ibuf 8, mr_ibuf_window 8 and     Passed in 6, 7 and 44 s
 mr_top 2
 ``make unit-ibuf DIM=2`` at seeds 1, 2 and 3               Passed
-build-td2 and 35 top2 tests of the window, flow, latency,  Passed, build in 194 s
+build-td2 and 35 top2 tests of the window, flow, latency,  Passed, build in 356 s
 uniform traffic, hot spot, adaptive routing and link down
-``scripts/mutant_run.sh`` M01, M03, M44, M53, M56 and      Every row killed, M67 RESULT_M67
+``scripts/mutant_run.sh`` M01, M03, M44, M53, M56 and      Killed except M67, which is waived
 M64 to M67
 =========================================================  ==================================================
 

@@ -201,6 +201,7 @@ module tb_ibuf;
   int cov_fast_drop;
   int cov_two;
   int cov_two_held;
+  int cov_two_older;
   int cov_gdrop;
   int cov_rdrop;
   int cov_early;
@@ -1188,6 +1189,7 @@ module tb_ibuf;
             grant.two  = 1'b1;
             grant.tag1 = TAG_BITS'(p_tag[id1]);
             cov_two++;
+            if (p_vc[id1] == p_vc[id0] && id1 < id0) cov_two_older++;
           end
           if (grant.drop) cov_gdrop++;
           for (int n = 0; n < 2; n++) begin
@@ -2032,6 +2034,7 @@ module tb_ibuf;
     cov_fast_drop       = 0;
     cov_two             = 0;
     cov_two_held        = 0;
+    cov_two_older       = 0;
     cov_gdrop           = 0;
     cov_rdrop           = 0;
     cov_early           = 0;
@@ -2111,8 +2114,8 @@ module tb_ibuf;
         "tb_ibuf: coverage: window fills %0d, fast starts %0d, fast starts behind a drop %0d, queue full %0d",
         cov_fill, cov_fast, cov_fast_drop, cov_queue_full);
     $display(
-        "tb_ibuf: coverage: two-tag grants %0d, held behind a denial %0d, drop grants %0d, route drops %0d, requests that fill a slot %0d",
-        cov_two, cov_two_held, cov_gdrop, cov_rdrop, cov_slot_full);
+        "tb_ibuf: coverage: two-tag grants %0d, held behind a denial %0d, with tag1 older %0d, drop grants %0d, route drops %0d, requests that fill a slot %0d",
+        cov_two, cov_two_held, cov_two_older, cov_gdrop, cov_rdrop, cov_slot_full);
     $display("tb_ibuf: coverage: early tails %0d, truncation on last flit %0d, closing flits %0d",
              cov_early, cov_form_tail, cov_form_extra);
     $display(
