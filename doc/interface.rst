@@ -415,8 +415,9 @@ REROUTE_TIMEOUT + 6 cycles after the request. It can come up to three cycles
 earlier when another request of the same input for the same output and VC
 was denied just before, and it comes one cycle later for every other denial
 of the same input that goes first and every other grant that the same tile
-returns to that input first. CNT_NONMIN counts the move, and CNT_REVISED
-counts it at the first local hop.
+returns to that input first. A REROUTE_TIMEOUT of 1 gives the timing of 2,
+so the denial then reaches the input 8 cycles after the request. CNT_NONMIN
+counts the move, and CNT_REVISED counts it at the first local hop.
 
 An input has at most four requests waiting for one output and output VC, so
 four packets that are never denied can keep a later packet of the same input
@@ -1078,3 +1079,13 @@ output and GNT_CAP at c of 54 or more, no head waits longer than
 9 (S - 1) + c + 28 cycles. That is 640 cycles at full size with the reset
 value and 714 cycles with GNT_CAP at 128, so the 640-cycle figure is not
 assured for a cap above 54.
+
+The registered request window (the Microarchitecture document, section
+3.1.6) puts a request on the bus three cycles after its route result rather
+than two, and the bound still holds. A packet that waits behind others of
+its input has requested before it becomes the oldest, so the extra cycle
+does not reach its wait. A packet that arrives when none is waiting gains
+the cycle in the fixed part of the bound, whose zero-load path is now 21
+cycles against the 28 allowed. top2-hotspot-late measured 79 cycles for
+the first packet of the late input, one more than before, against its
+bound of 100.

@@ -366,6 +366,7 @@ Testbench build       build-td2                           1800 s
 Coverage              coverage                            5400 s  the five unit
                                                                   entries
 Lint and elaboration  lint, elab                          3600 s
+Window boundaries     window-paths                        300 s
 Reference model       tb-model                            300 s
 TILE_DIM 2            61 top-level tests                  600 s   build-td2
                                                                   (needs)
@@ -376,7 +377,8 @@ port                  credit-edge, event-burst and                (needs)
                       gnt-cap-range
 ====================  ==================================  ======  ===============
 
-The 105 entries lint and elaborate the design (section 8), run the five unit
+The 106 entries lint and elaborate the design (section 8), check the flops
+at the boundaries of the request window parts, run the five unit
 testbenches and the reference model self-test, and build the top-level
 testbench at TILE_DIM 2 for its 93 tests. These are directed and random, with
 errors, backpressure and resets under traffic, and include seed variants of
@@ -1998,11 +2000,12 @@ Entry              Senders  Bound   Late input, first head  Late input,  Other  
                                                             longest      inputs,
                                                                          longest
 =================  =======  ======  ======================  ===========  ===========  ======
-top2-hotspot-late  3        100     78, behind 8 heads      78           36           pass
+top2-hotspot-late  3        100     79, behind 8 heads      79           36           pass
 top4-hotspot-late  15       208     186, behind 20 heads    186          144          pass
 =================  =======  ======  ======================  ===========  ===========  ======
 
-All values are in cycles. At TILE_DIM 2 the test cannot tell the fixed ages
+All values are in cycles. The TILE_DIM 2 row was run again with the
+registered request window, and the TILE_DIM 4 row was not. At TILE_DIM 2 the test cannot tell the fixed ages
 of review finding S3 from ages that start at window entry. The four-packet
 windows of the two other senders hold no more packets than GNT_CAP and one
 packet per sender, so both give about the same wait. At TILE_DIM 4 the
@@ -2040,7 +2043,7 @@ figures are listed in the following table.
 ==============================================  ==============  ==============  =========
 Figure                                          Budget          Measured        Entry
 ==============================================  ==============  ==============  =========
-mr_ibuf route result to request                 2 cycles        2 cycles        unit-ibuf
+mr_ibuf route result to request                 3 cycles        3 cycles        unit-ibuf
 mr_ibuf grant to first flit                     3 cycles        3 cycles        unit-ibuf
 mr_ibuf intake to row bus, read engine waiting  4 cycles        4 cycles        unit-ibuf
 mr_ibuf row buffer room return to head on the   3 cycles        3 cycles        unit-ibuf
@@ -2049,9 +2052,9 @@ mr_ibuf row bus rate, two VCs backlogged,       0.95 flit per   1.00            
 1 to 9 flits                                    cycle
 mr_ibuf row bus rate, one VC backlogged,        0.95 flit per   1.00            unit-ibuf
 1 to 9 flits                                    cycle
-mr_ibuf one flow under the lane timing,         0.5 flit per    0.503 and       unit-ibuf
-1-flit packets, one class and both classes      cycle           0.904
-mr_ibuf one flow under the lane timing,         0.9 flit per    0.989           unit-ibuf
+mr_ibuf one flow under the lane timing,         0.5 flit per    0.500 and       unit-ibuf
+1-flit packets, one class and both classes      cycle           0.857
+mr_ibuf one flow under the lane timing,         0.9 flit per    0.990           unit-ibuf
 2 to 9 flits, lower of one class and both       cycle
 classes
 mr_tile request to lane                         2 cycles        2 cycles        unit-tile
@@ -2062,8 +2065,13 @@ mr_col column buffer to mr_tx                   2 cycles        2 cycles        
 mr_tx output register                           1 cycle         1 cycle         unit-col
 ==============================================  ==============  ==============  =========
 
+The mr_ibuf figures are those of seed 1 with the registered request window.
+Seeds 2 and 3 gave the same budgets, 0.500 with 1-flit packets on one class,
+0.920 and 0.789 on both, and at least 0.990 with 2 to 9 flits. The 1-flit
+flow on one class meets its 0.5 with no slack.
+
 At the top level, one flow from one input to one output VC reaches 0.50 of
-the link rate with 1-flit packets on one class and 0.88 on both, and at
+the link rate with 1-flit packets on one class and 0.90 on both, and at
 least 0.99 with 2 to 9 flits (top2-flow). The 1-flit figure is the most that
 a lane granted two requests every four cycles allows.
 
@@ -2312,6 +2320,22 @@ M01, M03, M44, M53 and M56 moved with their lines to
 ``rtl/mr_ibuf_window_ctrl.sv`` when the request window was split for layout
 (the Implementation document, section 2.8), and each was run again there
 with ``scripts/mutant_run.sh`` and killed by unit-ibuf.
+
+M51, M52, M54 and M55 left the table when the registered boundaries of the
+request window (section 3.1.6 of the Microarchitecture document) removed
+their lines, and M01, M03, M44, M53 and M56 moved with their lines. M64 to
+M67 were drawn with seed 31 by the command below, on the lines of the
+registered request and dispatch choices.
+
+::
+
+   scripts/mutants_draw.sh 31 'mr_ibuf_window:4:issue|choice|take|win_|cancel_drop'
+
+``scripts/mutant_run.sh`` killed M64 to M66 and the five moved rows with
+unit-ibuf. M67 survived, because the reset value of win_cancel_q is never
+read without win_valid_q, and it is waived with M24, which uses both
+waivers. An eqy proof of the whole window did not finish its preparation in
+8 minutes and was stopped.
 
 6.3 Outcomes
 ------------

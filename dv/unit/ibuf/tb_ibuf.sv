@@ -200,6 +200,8 @@ module tb_ibuf;
   int cov_fast;
   int cov_fast_drop;
   int cov_two;
+  int cov_two_held;
+  int cov_two_older;
   int cov_gdrop;
   int cov_rdrop;
   int cov_early;
@@ -555,13 +557,13 @@ module tb_ibuf;
     end
 
     // The request must be the oldest packet of its VC and target not yet
-    // requested. A packet moved in the cycle before this request was chosen
-    // did not have its new target yet.
+    // requested. A packet denied in the cycle this request was chosen, or
+    // later, did not have its new target yet.
     id = -1;
     for (int i = vc_first[v]; i < vc_list[v].size(); i++) begin
       int c;
       c = vc_list[v][i];
-      if (id < 0 && !p_requested[c] && p_drop[c] == 0 && p_move_cyc[c] + 2 <= cyc && target_of(
+      if (id < 0 && !p_requested[c] && p_drop[c] == 0 && p_move_cyc[c] + 3 <= cyc && target_of(
               p_port[c], p_ovc[c]
           ) == target) begin
         id = c;
@@ -1161,6 +1163,7 @@ module tb_ibuf;
           int      t;
           int      id0;
           int      id1;
+          bit      skip_deny;
           t                 = cands[urand(0, cands.size()-1)];
           id0               = target_q[t].pop_front();
           id1               = -1;
@@ -1170,13 +1173,23 @@ module tb_ibuf;
           grant.pool        = chance(50);
           grant.epoch       = chance(50);
           grant.drop        = chance(gdrop_pct);
-          if (target_q[t].size() != 0 && p_ready_at[target_q[t][0]] <= cyc + 1 + int'(lane_gap != 0) && chance(
+          // The slot of a cancelled request is off its lane until the denial,
+          // so no grant passes over it to a later request of its target.
+          skip_deny         = 1'b0;
+          foreach (deny_q[c][k]) begin
+            if (answer_target[deny_q[c][k]] == t && p_req_cyc[deny_q[c][k]] > p_req_cyc[id0])
+              skip_deny = 1'b1;
+          end
+          if (skip_deny) cov_two_held++;
+          if (target_q[t].size() != 0 && !skip_deny
+              && p_ready_at[target_q[t][0]] <= cyc + 1 + int'(lane_gap != 0) && chance(
                   two_pct
               )) begin
             id1        = target_q[t].pop_front();
             grant.two  = 1'b1;
             grant.tag1 = TAG_BITS'(p_tag[id1]);
             cov_two++;
+            if (p_vc[id1] == p_vc[id0] && id1 < id0) cov_two_older++;
           end
           if (grant.drop) cov_gdrop++;
           for (int n = 0; n < 2; n++) begin
@@ -1215,8 +1228,8 @@ module tb_ibuf;
       for (int c = 0; c < TILE_DIM; c++) row.room_ret[c] <= ret[c];
 
       if (dut.u_route.fill_valid_q) cov_fill++;
-      if (dut.u_window.fast_valid) cov_fast++;
-      if (dut.u_window.fast_valid && dut.u_dispatch.start_sel) cov_fast_drop++;
+      if (dut.u_window.u_send.fast_valid) cov_fast++;
+      if (dut.u_window.u_send.fast_valid && dut.u_dispatch.start_sel) cov_fast_drop++;
       if (dut.u_dispatch.queue_count_q == 2'd2) cov_queue_full++;
       if (dut.u_store.u_free.pop) cov_reuse++;
       if (dut.u_dispatch.link_seen && dut.u_dispatch.link_next != dut.u_dispatch.slot_q + 1'b1)
@@ -1357,7 +1370,7 @@ module tb_ibuf;
     $display(
         "tb_ibuf: zero load: route result to request %0d cycles, grant to first flit %0d cycles",
         lat_route_req, lat_grant_flit);
-    if (lat_route_req > 2) $fatal(1, "tb_ibuf: route result to request over 2 cycles");
+    if (lat_route_req > 3) $fatal(1, "tb_ibuf: route result to request over 3 cycles");
     if (lat_grant_flit > 3) $fatal(1, "tb_ibuf: grant to first flit over 3 cycles");
   endtask
 
@@ -1672,7 +1685,7 @@ module tb_ibuf;
     wait_cycles(4);
     rr_on = 1'b0;
 
-    // Read cycle of each top packet, three cycles before its request
+    // Read cycle of each top packet, four cycles before its request
     n = 0;
     foreach (probes[k]) begin
       int id;
@@ -1682,7 +1695,7 @@ module tb_ibuf;
       int turn_last;
       id         = probes[k];
       wait_start = p_deny_cyc[id] + 1;
-      read_at    = p_req_cyc[id] - 3;
+      read_at    = p_req_cyc[id] - 4;
       turn_first = cyc;
       turn_last  = 0;
       for (int h = 0; h < NUM_TAGS; h++) begin
@@ -2020,6 +2033,8 @@ module tb_ibuf;
     cov_fast            = 0;
     cov_fast_drop       = 0;
     cov_two             = 0;
+    cov_two_held        = 0;
+    cov_two_older       = 0;
     cov_gdrop           = 0;
     cov_rdrop           = 0;
     cov_early           = 0;
@@ -2099,8 +2114,8 @@ module tb_ibuf;
         "tb_ibuf: coverage: window fills %0d, fast starts %0d, fast starts behind a drop %0d, queue full %0d",
         cov_fill, cov_fast, cov_fast_drop, cov_queue_full);
     $display(
-        "tb_ibuf: coverage: two-tag grants %0d, drop grants %0d, route drops %0d, requests that fill a slot %0d",
-        cov_two, cov_gdrop, cov_rdrop, cov_slot_full);
+        "tb_ibuf: coverage: two-tag grants %0d, held behind a denial %0d, with tag1 older %0d, drop grants %0d, route drops %0d, requests that fill a slot %0d",
+        cov_two, cov_two_held, cov_two_older, cov_gdrop, cov_rdrop, cov_slot_full);
     $display("tb_ibuf: coverage: early tails %0d, truncation on last flit %0d, closing flits %0d",
              cov_early, cov_form_tail, cov_form_extra);
     $display(

@@ -47,7 +47,9 @@ core runs on one 425 MHz clock and is configured over a 32-bit AXI4-Lite port.
 The figures below were measured with seed 1 and GNT_CAP at 54 on a full-size
 model (TILE_DIM 8) of revision 00ddb46. The later RTL changes, among them
 the Valiant slot costing of mr_route (the Interface Specification, section
-5.7), were not measured at full size (the Verification document, section 9).
+5.7), and the registered request window, which adds one cycle from a route
+result to its request (the Microarchitecture document, section 3.1.6), were
+not measured at full size (the Verification document, section 9).
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -59,11 +61,13 @@ the Valiant slot costing of mr_route (the Interface Specification, section
 | Every port idle, packets nonminimal | at most 2 % | 0.03 % (1 of 4,000) | make perf-adaptive |
 | Free list, tile arbiter and credit counter proofs | proved at small sizes | 8 of 8 proved unbounded, covers reached, on revision 86aba21, whose proved units this release leaves unchanged | make formal |
 
-On this release (revision 96506db) the tests at TILE_DIM 2 (4 ports, seed 1,
-`bash dv/tb/run.sh 2 TEST 1`) gave a zero-load latency of 20 cycles, a
-throughput of 0.954, a hot-spot wait of 27 cycles with 3 senders (also with
-GNT_CAP at 128), 100.0 % nonminimal (176 of 176) with the global port held
-and 0.00 % (0 of 1,000) idle. These sizes do not stand for the requirement.
+Before the registered request window (revision 96506db) the tests at
+TILE_DIM 2 (4 ports, seed 1, `bash dv/tb/run.sh 2 TEST 1`) gave a zero-load
+latency of 20 cycles, a throughput of 0.954, a hot-spot wait of 27 cycles
+with 3 senders (also with GNT_CAP at 128), 100.0 % nonminimal (176 of 176)
+with the global port held and 0.00 % (0 of 1,000) idle. With the registered
+window, perf-latency gives 21 cycles and perf-uniform 0.948. These sizes do
+not stand for the requirement.
 
 ## Reduced radix for make pnr
 
@@ -77,21 +81,20 @@ TILE_DIM 2 (4 ports) or by parts, as given in the following table.
 | mr_rx, mr_route, mr_adapt, mr_vcsel, mr_tx, mr_cong | whole | TILE_DIM 8 |
 | mr_csr | whole | TILE_DIM 2 |
 | mr_tile | as mr_tile_slots and mr_tile_xbar (TILE_DIM 2), and mr_tile_rowbuf | TILE_DIM 2 and 8 |
-| mr_ibuf | as mr_ibuf_room, _dispatch, _free, _route, _store, _order and the window parts _window_entry, _fit, _ctrl, _count, _send and _pick | TILE_DIM 8 |
+| mr_ibuf | as mr_ibuf_dispatch, _free, _route, _store, _order and the window parts _window_entry, _fit (with mr_ibuf_room), _ctrl, _count, _send and _pick | TILE_DIM 8 |
 | mr_col | as mr_col_alloc, mr_col_load, mr_col_buf and mr_col_out | TILE_DIM 8 |
 
 make pnr does not pass. Its results, each with the revision of its run, are
-listed in the following table. By its manifest, every layout result stands
-for this release (the Implementation document, sections 2.5 to 2.10).
+listed in the following table. The RTL and flow files of the units in the
+first four rows have not changed since the revision given (the
+Implementation document, sections 2.5 to 2.10).
 
 | Unit or part | Routed clean at WC and BC | Worst setup slack at WC (ps) | Revision |
 |---|---|---|---|
-| mr_vcsel, mr_adapt, mr_tx, mr_ibuf_room, _dispatch, _free, _route, _order, mr_col_load, mr_col_buf, mr_col_out, mr_tile_xbar | yes | 885.1, 344.6, 146.4, 160.0, 456.2, 1,204.6, 262.4, 579.0, 126.9, 312.4, 26.4, 192.0 | dbe78ef |
+| mr_vcsel, mr_adapt, mr_tx, mr_ibuf_free, _route, _order, mr_col_load, mr_col_buf, mr_col_out, mr_tile_xbar | yes | 885.1, 344.6, 146.4, 1,204.6, 262.4, 579.0, 126.9, 312.4, 26.4, 192.0 | dbe78ef |
 | mr_rx, mr_route, mr_csr | yes | 263.7, 398.5, 617.8 | 1781acc, with the slot costing |
-| mr_ibuf_store, mr_ibuf_window_fit, mr_tile_slots, mr_tile_rowbuf, mr_col_alloc | yes | 478.4, 224.2, 394.5, 487.6, 25.8 | 53769cb |
-| mr_ibuf_window_pick | yes | 20.7 | a41c0c7 |
-| mr_ibuf_window_ctrl, mr_ibuf_window_send | no, setup fails at WC (and hold for ctrl) | -50.3, -70.0 | f1661b2, 53769cb |
-| mr_ibuf_window_count, mr_ibuf_window_entry | no result (count stopped in detailed routing, entry not laid out with its budgets) | none | not run to the end (count) or at all (entry) on this RTL |
+| mr_ibuf_store, mr_tile_slots, mr_tile_rowbuf, mr_col_alloc | yes | 478.4, 394.5, 487.6, 25.8 | 53769cb |
+| mr_ibuf_dispatch and the six window parts (entry, fit with mr_ibuf_room, ctrl, count, pick, send) | not laid out with the registered window | none | before it, ctrl and send failed setup at WC by 50.3 and 70.0 ps (the Implementation document, section 2.7.3) |
 | mr_cong, full size | no, the detailed router outgrew memory in four runs | 461.6 after global routing (hold 40.8) | runs on the mr_cong RTL of this release |
 | mr_tx netlist from X in Icarus | passed (scripts/pnr_gate.sh) | | layout of the Implementation document, section 2.5 |
 | mr_top netlist at TILE_DIM 2 (make pnr-top) | passed as one command: synthesis 1,496,403 cells in 32 min at 4.3 GB, model built in 30.7 min at 2.6 GB, equal traces from two random states over 1,518 cycles, top2-smoke passed | | 028da69, without the slot costing, not run on this RTL |
@@ -112,7 +115,7 @@ for this release (the Implementation document, sections 2.5 to 2.10).
 | Order across a change of path beyond the core | Packets of a flow that arrive on different inputs after an upstream path change are not ordered, so software or the endpoints must let the old path drain (the Design Review, section 3, O4). |
 | Hierarchical block ports | Verilator 5.052 copies some unpacked array ports of a hierarchical block at a wrong offset, so mr_col_load stays flat (the Implementation document, section 3.2). |
 | Directed tests outside CI | top4-directed and top8-directed exceed their time targets, because the error log sets their pace (the Verification document, section 2.3). |
-| make pnr does not pass | mr_cong has no full-size result, and four parts of the request window fail or have no result (the Implementation document, section 2.7). |
+| make pnr does not pass | mr_cong has no full-size result, and mr_ibuf_dispatch and the window parts have not been laid out since the registered window (the Implementation document, section 2.7). |
 | mr_top netlist reset from random states, not from X | The Icarus compile of the mr_top netlist did not fit in the memory of the machine, so only mr_tx is simulated from X (the Implementation document, section 2.3). |
 
 ## Build and test
