@@ -797,3 +797,80 @@ its own row bank. The other cases below were worked through and held.
        also the VC of the truncated packet. A refund past 512 names the
        output whose counter it is, which is the port whose in_cr brings
        that counter's credits.
+
+9 Review of the registered request window
+=========================================
+
+The registered boundaries of the request window (the Microarchitecture
+document, sections 3.1 to 3.5, with the new section 3.1.6) were reviewed
+before their RTL was written, against the requirements and those sections
+only. The reviewer worked a grant, a cancel and a move of the registered
+entry in the cycle between choice and bus, a request of the same target, a
+full window with a packet entering and leaving, reset in mid-traffic, the
+ordered hold, the single-flow rates, the zero-load latency and the fast
+start. No case gave loss, duplication, a hang, an order break or a credit
+break. The faults that could be shown with a concrete case are listed in
+the following table. q is the cycle in which a request is on the request
+bus and R is REROUTE_TIMEOUT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - The cancel timing table of section 3.5 gave the request on the
+       alternate at q + R + 10. With the choice registered, the moved packet
+       is chosen in q + R + 9, issued in q + R + 10 and on the bus in
+       q + R + 11.
+     - minor
+     - The row now reads q + R + 11.
+     - unit-ibuf deny-stream phase, which matches each request on the
+       alternate to its denial with the new timing, and a_cancel_after_timeout
+       of mr_ibuf_deny_chk.
+   * - B2
+     - Section 3.5 restarted the wait of a move without a request while the
+       count "with the request on the bus" was below REQ_SLOT_DEPTH, and
+       sections 3.1.2 and 3.1.3 count the request in its issue cycle. With
+       three requests of target T pending, D issued in cycle 11 and Y held
+       at a count of 3, section 3.1.2 holds Y back from cycle 11 and section
+       3.5 only from cycle 12, so a checker written from section 3.5 calls
+       the move of Y one cycle early.
+     - minor
+     - Section 3.5 now counts the request in its issue cycle, and the RTL
+       and mr_ibuf_deny_chk follow it.
+     - a_held_moves and a_move_not_early of mr_ibuf_deny_chk in unit-ibuf.
+   * - B3
+     - The step table of section 3.1.3 restarted the wait and the age of
+       the entry in the issue cycle of a request or a cancel. An entry whose
+       cancel restarted its age and that was then granted during the slot
+       hold would leave about R cycles younger than its tile slot.
+     - minor
+     - The wait and the age restart only for a request. A cancel sets only
+       cancel_q.
+     - a_age_after_request and a_age_held_behind of mr_ibuf_chk in
+       unit-ibuf.
+   * - B4
+     - Input VC 0 holds O and the younger Y in one row buffer. O is denied,
+       moves to Y's target and requests after Y, so one two-request grant
+       names Y as tag0 and O as tag1. With the read engine idle, Y takes the
+       fast start and leaves ahead of O, against the first dispatch rule of
+       section 3.4. This held before the registered window as well, and the
+       order at the pins is allowed for a moved packet.
+     - major
+     - The fast start is refused when tag1 of the message is older than
+       tag0 in the same input VC, and sections 3.4 and 3.1.6 say so.
+     - a_send_vc_order of mr_ibuf_window_chk checks every packet that the
+       read engine takes, fast starts included, in unit-ibuf. Such a grant
+       came up once with seed 1 of unit-ibuf and not with seeds 2 and 3, and
+       no directed test makes it.
+
+The reviewer also found the budget of a route result to its request (the
+Verification document, section 4) and the fix of W9 still giving the timing
+before the change, and both were corrected. The single flow of 1-flit
+packets now reaches 0.5 of the link rate with no cycle to spare, as
+unit-ibuf measured.

@@ -2332,10 +2332,14 @@ registered request and dispatch choices.
    scripts/mutants_draw.sh 31 'mr_ibuf_window:4:issue|choice|take|win_|cancel_drop'
 
 ``scripts/mutant_run.sh`` killed M64 to M66 and the five moved rows with
-unit-ibuf. M67 survived, because the reset value of win_cancel_q is never
-read without win_valid_q, and it is waived with M24, which uses both
-waivers. An eqy proof of the whole window did not finish its preparation in
-8 minutes and was stopped.
+unit-ibuf. M67, which resets win_cancel_q high, survived the first run,
+because win_cancel_q is never read without win_valid_q. An eqy proof of the
+whole window did not finish its preparation in 8 minutes and was stopped.
+The window checker now asserts that the cancel bit of win_q is set only
+with a winner (a_win_cancel_valid), an invariant of the unchanged RTL,
+because a cancel candidate always makes its VC request. unit-ibuf passed
+with it on the unchanged RTL, and M67 fails it in the first cycle after
+reset and was killed in 109 s. M24 stays the only waived row.
 
 6.3 Outcomes
 ------------

@@ -155,6 +155,11 @@ module mr_ibuf_window_chk
   assert property (@(posedge clk) disable iff (!rst_n) win_valid |-> !entry_moving[win_tag])
   else $error("%m: entry %0d in win_q waits for its alternate", win_tag);
 
+  // A cancel winner is always a winner, so the cancel bit never stands alone.
+  a_win_cancel_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) win_cancel |-> win_valid)
+  else $error("%m: cancel bit of win_q set without a winner");
+
   a_issue_slot_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       win_valid && !win_cancel |-> issue_pending < REQ_SLOT_DEPTH)

@@ -61,13 +61,12 @@ not measured at full size (the Verification document, section 9).
 | Every port idle, packets nonminimal | at most 2 % | 0.03 % (1 of 4,000) | make perf-adaptive |
 | Free list, tile arbiter and credit counter proofs | proved at small sizes | 8 of 8 proved unbounded, covers reached, on revision 86aba21, whose proved units this release leaves unchanged | make formal |
 
-Before the registered request window (revision 96506db) the tests at
-TILE_DIM 2 (4 ports, seed 1, `bash dv/tb/run.sh 2 TEST 1`) gave a zero-load
-latency of 20 cycles, a throughput of 0.954, a hot-spot wait of 27 cycles
-with 3 senders (also with GNT_CAP at 128), 100.0 % nonminimal (176 of 176)
-with the global port held and 0.00 % (0 of 1,000) idle. With the registered
-window, perf-latency gives 21 cycles and perf-uniform 0.948. These sizes do
-not stand for the requirement.
+Before the registered request window (revision 96506db) the TILE_DIM 2 tests
+(4 ports, seed 1, `bash dv/tb/run.sh 2 TEST 1`) gave 20 cycles at zero load,
+0.954 accepted, a 27-cycle hot-spot wait with 3 senders (also at GNT_CAP 128),
+100.0 % nonminimal (176 of 176) with the global port held and 0.00 % (0 of
+1,000) idle. With it, perf-latency gives 21 cycles and perf-uniform 0.948.
+These sizes do not stand for the requirement.
 
 ## Reduced radix for make pnr
 
