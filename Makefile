@@ -65,8 +65,13 @@ elab:
 test:
 	@scripts/run_tests.sh $(TEST_LIST) $(KNOWN_LIST)
 
+# The unit and top2 entries run on coverage builds, and the merge reads their
+# data.
 coverage:
-	@scripts/coverage.sh
+	@status=0; \
+	TEST_FILTER='^(unit-|top2-)' scripts/run_tests.sh $(TEST_LIST) $(KNOWN_LIST) || status=1; \
+	scripts/coverage.sh $(TEST_LIST) $(KNOWN_LIST) || status=1; \
+	exit $$status
 
 formal:
 	@scripts/formal.sh

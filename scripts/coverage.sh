@@ -2,7 +2,7 @@
 # ============================================================================
 # coverage.sh : line, branch and cover point coverage of rtl/
 # ============================================================================
-# usage: scripts/coverage.sh
+# usage: scripts/coverage.sh [LIST [KNOWN]]
 
 set -uo pipefail
 cd "$(dirname "$0")/.."
@@ -12,17 +12,16 @@ cd "$(dirname "$0")/.."
 # ----------------------------------------------------------------------------
 out=build/cov
 data=$out/data
-list=dv/tests.txt
-known_list=dv/known_failures.txt
+results=build/tests
+list=${1:-dv/tests.txt}
+known_list=${2:-dv/known_failures.txt}
 exclusions=dv/coverage_exclusions.txt
 cover_list=dv/cover_points.txt
 target=90
-flags="--coverage-line --coverage-user"
 
 status=0
-start=$SECONDS
-rm -rf "$data" "$out/logs" "$out/annotate"
-mkdir -p "$data" "$out/logs"
+rm -rf "$data" "$out/annotate"
+mkdir -p "$data"
 
 fail() {
   echo "FAIL  $*"
@@ -34,120 +33,68 @@ for file in "$list" "$known_list" "$exclusions" "$cover_list"; do
 done
 
 # ----------------------------------------------------------------------------
-# Tests
+# Data of the test list
 # ----------------------------------------------------------------------------
-# The unit testbenches and the top2 entries of the test list are run again
-# with coverage. A test counts only when it passes. A known failure is
-# reported and its data is left out.
+# The unit entries and the top2 entries run on coverage builds and leave
+# their data behind. scripts/run_tests.sh writes the result of each entry,
+# and the data of an entry counts only when it passed. A known failure is
+# reported and its data is left out. Every other entry without data fails.
 declare -A known=()
 while read -r name reason; do
   [[ -z $name || $name == \#* ]] && continue
   known[$name]=$reason
 done <"$known_list"
 
-result() {
-  local name=$1 rc=$2 time=$3
-  if ((rc == 0)); then
-    echo "ok    $name  ($time s)"
-  elif [[ -v known[$name] ]]; then
-    echo "known-fail  $name  (exit $rc)"
-    rm -f "$data/$name".*dat
+# take NAME FILE...
+take() {
+  local name=$1 result index=0 file
+  shift
+  result=$(cat "$results/$name.result" 2>/dev/null)
+  if [[ $result != passed ]]; then
+    if [[ -v known[$name] ]]; then
+      echo "known-fail  $name  (data left out)"
+    else
+      fail "$name  (${result:-no result} in $results)"
+    fi
+    return
+  fi
+  for file in "$@"; do
+    [[ -f $file ]] || continue
+    cp "$file" "$data/$name.$index.dat"
+    index=$((index + 1))
+  done
+  if ((index == 0)); then
+    fail "$name  (passed without coverage data)"
   else
-    fail "$name  (exit $rc, $out/logs/$name.log)"
-    rm -f "$data/$name".*dat
+    echo "ok    $name  ($index data file$( ((index == 1)) || echo s))"
   fi
 }
 
-# unit testbenches
-run_unit() {
-  local name=$1 limit=$2 dir=$out/unit/$1
-  shift 2
-  local step=$SECONDS rc
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  VERILATOR_FLAGS=$flags timeout --kill-after=10 "$limit" "$@" "$dir" \
-    </dev/null >"$out/logs/$name.log" 2>&1
-  rc=$?
-  # Every size of a unit testbench writes its own data file.
-  local index=0
-  while read -r file; do
-    cp "$file" "$data/$name.$index.dat"
-    index=$((index + 1))
-  done < <(find "$dir" -name coverage.dat | sort)
-  ((rc != 0 || index > 0)) || rc=1
-  result "$name" "$rc" $((SECONDS - step))
-  ((rc == 0)) || echo "$name" >>"$out/logs/unit.failed"
-}
-
-# The units run one after another beside the top-level build. Their flags
-# are those of the unit entries of the test list, so the compiler cache holds
-# their objects when those entries ran first. The build folder is the last
-# argument of each command.
-run_units() {
-  run_unit unit-rx 2400 bash -c 'BUILD_DIR=$0 bash dv/unit/rx/run.sh'
-  run_unit unit-ibuf 2400 bash dv/unit/ibuf/run.sh
-  run_unit unit-col 2400 bash -c 'bash dv/unit/col/run.sh "$0" 1'
-  run_unit unit-csr 2400 bash -c 'BUILD_DIR=$0 bash dv/unit/csr/run.sh 2 4'
-  run_unit unit-tile 2400 bash -c 'TILE_DIMS="2 4" bash dv/unit/tile/run.sh "$0"'
-}
-rm -f "$out/logs/unit.failed"
-run_units &
-units=$!
-
-# ----------------------------------------------------------------------------
-# Top-level testbench at TILE_DIM 2
-# ----------------------------------------------------------------------------
-# dv/tb/build.sh with coverage, in its own folder. build.sh reuses a build
-# newer than every source, so one older than this script is removed first.
-top=$out/td2
-mkdir -p "$top"
-if [[ -x $top/Vtb && scripts/coverage.sh -nt $top/Vtb ]]; then
-  rm -f "$top/Vtb"
-fi
-
-step=$SECONDS
-if BUILD_DIR=$top VERILATOR_FLAGS=$flags bash dv/tb/build.sh 2 >"$out/logs/build-td2.log" 2>&1; then
-  echo "ok    build td2  ($((SECONDS - step)) s)"
-else
-  tail -n 20 "$out/logs/build-td2.log"
-  fail "build td2  ($out/logs/build-td2.log)"
-  rm -f "$top/Vtb"
-fi
-
-# top-level tests, two at a time
-run_top() {
-  local name=$1 limit=$2 test=$3 seed=$4 step=$SECONDS rc
-  timeout --kill-after=10 "$limit" "$top/Vtb" +test="$test" +seed="$seed" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +verilator+coverage+file+"$data/$name.dat" </dev/null >"$out/logs/$name.log" 2>&1
-  rc=$?
-  ((rc != 0)) || [[ -f $data/$name.dat ]] || rc=1
-  result "$name" "$rc" $((SECONDS - step))
-}
-
-if [[ -x $top/Vtb ]]; then
-  pattern='^(top2-[^ ]+)[[:space:]]+(timeout=([0-9]+)[[:space:]]+)?(needs=[^ ]+[[:space:]]+)?bash dv/tb/run.sh 2 ([^ ]+) ([0-9]+)$'
-  declare -A running=()
-  while read -r line; do
-    [[ $line =~ $pattern ]] || continue
-    while ((${#running[@]} >= 2)); do
-      wait -n -p done_pid "${!running[@]}"
-      unset "running[$done_pid]"
-    done
-    run_top "${BASH_REMATCH[1]}" "${BASH_REMATCH[3]:-600}" "${BASH_REMATCH[5]}" \
-      "${BASH_REMATCH[6]}" &
-    running[$!]=1
-  done <"$list"
-  ((${#running[@]} == 0)) || wait "${!running[@]}"
-  # A failure inside a background job shows only in its output.
-  for log in "$out"/logs/top2-*.log; do
-    name=$(basename "$log" .log)
-    [[ -f $data/$name.dat || -v known[$name] ]] || status=1
-  done
-fi
-
-wait "$units"
-[[ ! -s $out/logs/unit.failed ]] || status=1
+# A unit entry builds in build/tests/UNIT, and every size of its testbench
+# writes its own coverage.dat there. A top2 entry writes TEST.sSEED.dat
+# beside its log in build/verif/td2.
+unit_pattern='^(unit-([^ ]+))[[:space:]]'
+top_pattern='^(top2-[^ ]+)[[:space:]].*bash dv/tb/run\.sh 2 ([^ ]+) ([0-9]+)$'
+units=0
+tops=0
+while read -r line; do
+  if [[ $line =~ $unit_pattern ]]; then
+    name=${BASH_REMATCH[1]}
+    dir=$results/${BASH_REMATCH[2]}
+    if [[ $line != *" $dir"* && $line != *"=$dir "* ]]; then
+      fail "$name  (does not build in $dir)"
+      continue
+    fi
+    mapfile -t files < <(find "$dir" -name coverage.dat 2>/dev/null | sort)
+    take "$name" "${files[@]}"
+    units=$((units + 1))
+  elif [[ $line =~ $top_pattern ]]; then
+    take "${BASH_REMATCH[1]}" "build/verif/td2/${BASH_REMATCH[2]}.s${BASH_REMATCH[3]}.dat"
+    tops=$((tops + 1))
+  fi
+done <"$list"
+echo "data of $units unit entries and $tops top2 entries"
+((units > 0 && tops > 0)) || fail "no unit or top2 entry in $list"
 
 # ----------------------------------------------------------------------------
 # Merge and annotate
@@ -291,7 +238,6 @@ awk -v exclusions="$exclusions" -v cover_list="$cover_list" -v target="$target" 
 ' "$merged" | tee "$out/report.txt"
 ((${PIPESTATUS[0]} == 0)) || status=1
 
-echo "coverage run took $(((SECONDS - start) / 60)) min"
 if ((status == 0)); then
   echo "PASS  coverage"
 else

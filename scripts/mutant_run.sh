@@ -99,18 +99,34 @@ if [[ $test == eqy ]]; then
   exit 1
 fi
 
-command=$(awk -v name="$test" '$1 == name { $1 = ""; print; exit }' dv/tests.txt)
+# command of a test list entry, without its options, and the entry it needs
+entry() {
+  local line needs=
+  line=$(awk -v name="$1" '$1 == name { $1 = ""; print; exit }' dv/tests.txt)
+  line=${line#"${line%%[![:space:]]*}"}
+  while [[ $line =~ ^(timeout=|needs=|after=|alone)([^[:space:]]*)[[:space:]]*(.*)$ ]]; do
+    [[ ${BASH_REMATCH[1]} != needs= ]] || needs=${BASH_REMATCH[2]}
+    line=${BASH_REMATCH[3]}
+  done
+  command=$line
+  need=$needs
+}
+entry "$test"
 if [[ -z $command ]]; then
   echo "mutant $id: test $test is not in dv/tests.txt"
   exit 2
 fi
+test_command=$command
 
-# The top-level testbench is built before the test's time-out starts, because
-# its build alone can take longer than a test.
-if [[ $command =~ dv/tb/run\.sh\ +([0-9]+) ]]; then
-  dim=${BASH_REMATCH[1]}
-  if ! (cd "$copy" && timeout 3600 bash dv/tb/build.sh "$dim") >"$copy.tb.log" 2>&1; then
-    echo "mutant $id: testbench does not build at TILE_DIM $dim"
+# The entry that the test needs (the top-level testbench build) is run on the
+# copy before the test's time-out starts, because that build alone can take
+# longer than a test. Its flags are those of the tree's build, so unchanged
+# objects come from the compiler cache.
+if [[ -n $need ]]; then
+  build_entry=$need
+  entry "$build_entry"
+  if [[ -z $command ]] || ! (cd "$copy" && timeout 3600 bash -c "$command") >"$copy.tb.log" 2>&1; then
+    echo "mutant $id: $build_entry does not pass on the copy"
     exit 2
   fi
 fi
@@ -121,7 +137,7 @@ fi
 # three times as long as on an idle machine.
 limit=${MUTANT_TIMEOUT:-2400}
 start=$SECONDS
-(cd "$copy" && STOP_AT_FIRST_FAILURE=1 timeout "$limit" bash -c "$command") >"$copy.test.log" 2>&1
+(cd "$copy" && STOP_AT_FIRST_FAILURE=1 timeout "$limit" bash -c "$test_command") >"$copy.test.log" 2>&1
 rc=$?
 elapsed=$((SECONDS - start))
 if ((rc == 124)); then

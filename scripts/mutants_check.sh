@@ -22,14 +22,16 @@ out=build/mutants
 mkdir -p "$out"
 
 cut -f1 dv/mutants.tsv | tail -n +2 | xargs -P "$jobs" -I{} bash -c \
-  'scripts/mutant_run.sh {} >'"$out"'/{}.result 2>&1; echo "rc=$?" >>'"$out"'/{}.result'
+  '/usr/bin/time -f "%U %S" -o '"$out"'/{}.time scripts/mutant_run.sh {} >'"$out"'/{}.result 2>&1
+  echo "rc=$?" >>'"$out"'/{}.result'
 
 killed=0
 proved=0
 waived=0
 other=0
 for id in $(cut -f1 dv/mutants.tsv | tail -n +2); do
-  head -n 1 "$out/$id.result"
+  cpu=$(awk 'NF == 2 && $1 ~ /^[0-9.]+$/ { printf "%.0f", $1 + $2 }' "$out/$id.time" 2>/dev/null)
+  echo "$(head -n 1 "$out/$id.result")  (CPU ${cpu:-?} s)"
   case $(grep -o '^rc=[0-9]*' "$out/$id.result" | tail -n 1) in
     rc=0) killed=$((killed + 1)) ;;
     rc=3) proved=$((proved + 1)) ;;

@@ -125,6 +125,8 @@ for name in "${names[@]}"; do
   done
 done
 
+# A name of after= that ends in * stands for every other entry that starts
+# with the text before it.
 queue=()
 for name in "${names[@]}"; do
   [[ -n ${selected[$name]:-} ]] || continue
@@ -134,9 +136,23 @@ for name in "${names[@]}"; do
     continue
   fi
   unknown=
-  for other in ${after_of[$name]}; do
-    [[ -n ${command_of[$other]:-} ]] || unknown+=" $other"
+  expanded=
+  read -r -a others <<<"${after_of[$name]}"
+  for other in "${others[@]}"; do
+    if [[ $other == *\* ]]; then
+      matched=
+      for entry in "${names[@]}"; do
+        [[ $entry != "$name" && $entry == "${other%\*}"* ]] || continue
+        expanded+=" $entry"
+        matched=1
+      done
+      [[ -n $matched ]] || unknown+=" $other"
+    else
+      [[ -n ${command_of[$other]:-} ]] || unknown+=" $other"
+      expanded+=" $other"
+    fi
   done
+  after_of[$name]=${expanded# }
   if [[ -n $unknown ]]; then
     fail "$name  (after$unknown, not in $list)"
     continue
@@ -155,6 +171,12 @@ report() {
   local name=$1 rc=$2 time=$3 result=$4
   local log=$out/$name.log
   local cpu
+  # The result file tells the coverage entry which entries passed.
+  if ((rc == 0)); then
+    echo passed >"$out/$name.result"
+  else
+    echo failed >"$out/$name.result"
+  fi
   cpu=$(awk 'NF == 2 && $1 ~ /^[0-9.]+$/ { printf "%.0f", $1 + $2 }' "$out/$name.time" 2>/dev/null)
   [[ -z $cpu ]] || time="$time s, CPU $cpu"
   if ((rc == 0)); then
@@ -216,7 +238,7 @@ start_test() {
   local name=$1
   # The limit is sent to the whole process group, so a simulator started by a
   # make rule is stopped as well.
-  rm -f "$out/$name.time"
+  rm -f "$out/$name.time" "$out/$name.result"
   timeout --kill-after=10 "${limit_of[$name]}" \
     /usr/bin/time -f '%U %S' -o "$out/$name.time" bash -c "${command_of[$name]}" \
     </dev/null >"$out/$name.log" 2>&1 &

@@ -14,9 +14,15 @@ cd "$root"
 
 bash dv/tb/build.sh "$dim"
 log=build/verif/td$dim/$test.s$seed.log
+
+# A coverage build writes its counts beside the log, where make coverage
+# reads them. Other builds ignore the file.
+counts=build/verif/td$dim/$test.s$seed.dat
+rm -f "$counts"
 set +e
 build/verif/td"$dim"/Vtb +test="$test" +seed="$seed" \
-  +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" 2>&1 | tee "$log"
+  +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  +verilator+coverage+file+"$counts" "$@" 2>&1 | tee "$log"
 rc=${PIPESTATUS[0]}
 set -e
 exit "$rc"
