@@ -293,8 +293,10 @@ timeout=N           Limit of N seconds, counted from the start of the entry,
 needs=NAME          The entry waits until NAME has passed, and is counted as
                     failed without running when NAME fails
 after=NAME,...      The entry waits until each named entry has ended,
-                    whatever its result. A named entry that TEST_FILTER
-                    leaves out is not waited for.
+                    whatever its result. A name ending in * stands for
+                    every other entry whose name starts with the text
+                    before it. A named entry that TEST_FILTER leaves out is
+                    not waited for.
 alone               The entry starts when no other entry runs, no later
                     entry starts ahead of it, and nothing else starts while
                     it runs
@@ -314,8 +316,8 @@ Mutants at once     One per core and per 2 GB   A mutant keeps about one core
                     (8 on the development       busy
                     machine)
 OBJCACHE            ccache, with its cache in   Shares unchanged objects
-                    ``build/ccache``, when      between the unit, coverage and
-                    ccache is on PATH           mutant builds
+                    ``build/ccache``, when      between the tree's builds and
+                    ccache is on PATH           the mutant copies
 ==================  ==========================  ===============================
 
 The Makefile exports OBJCACHE, so every Verilator compile started by a make
@@ -324,14 +326,20 @@ directly, outside make, compiles without the cache. CCACHE_BASEDIR is the
 repository root, so the mutant copies under ``build/mutants`` hit the
 objects of the tree.
 
-The unit testbenches are built with the coverage flags of ``make coverage``
-(``--coverage-line --coverage-user``), with one C++ file per source file
+The runner writes the result of every entry to ``build/tests/NAME.result``
+(passed or failed), from which the coverage entry learns which data to
+merge.
+
+The unit testbenches and the top-level testbench of build-td2 are built with
+coverage (``--coverage-line --coverage-user``), and every unit and top2 entry
+leaves its coverage data behind. The coverage entry merges that data once
+every unit and top2 entry has ended (section 5.1), so no test is built or
+run twice. The unit testbenches are built with one C++ file per source file
 (``--output-groups 0``) and at -O0, because their runs take seconds and their
-builds take minutes. The coverage entry rebuilds them with the same flags,
-and a mutant copy differs from the tree in one line, so both compile only the
-files that differ. The coverage entry therefore starts after the five unit
-entries and the mutant entry after unit-tile, unit-ibuf, unit-col and
-unit-rx. The mutant entry does not wait for unit-csr, which ends before the
+builds take minutes. A mutant copy differs from the tree in one line and is
+built with the flags of the tree, so it compiles only the files that differ.
+The mutant entry therefore starts after unit-tile, unit-ibuf, unit-col,
+unit-rx and build-td2. It does not wait for unit-csr, which ends before the
 mr_csr rows come up.
 
 A failing test that stays in a list is named in ``dv/known_failures.txt``
@@ -354,13 +362,12 @@ Group                 Entries                             Limit   Waits for
 Formal proofs         formal                              2400 s
 Unit testbenches      unit-tile, unit-ibuf, unit-col,     2400 s
                       unit-rx, unit-csr
+Testbench build       build-td2, with coverage            1800 s
 Mutant check          mutants                             6000 s  unit-tile,
                                                                   unit-ibuf,
                                                                   unit-col,
-                                                                  unit-rx
-Testbench build       build-td2                           1800 s
-Coverage              coverage                            5400 s  the five unit
-                                                                  entries
+                                                                  unit-rx,
+                                                                  build-td2
 Lint and elaboration  lint, elab                          3600 s
 Reference model       tb-model                            300 s
 TILE_DIM 2            58 top-level tests                  600 s   build-td2
@@ -370,6 +377,8 @@ TILE_DIM 2, adaptive  20 adaptive routing and             600 s   build-td2
 TILE_DIM 2, register  7 register port collision tests,    600 s   build-td2
 port                  credit-edge, event-burst and                (needs)
                       gnt-cap-range
+Coverage              coverage                            600 s   every unit and
+                                                                  top2 entry
 ====================  ==================================  ======  ===============
 
 The 100 entries lint and elaborate the design (section 8), run the five unit
@@ -1924,15 +1933,20 @@ a lane granted two requests every four cycles allows.
 5.1 Method
 ----------
 
-``make coverage`` (``scripts/coverage.sh``) measures line, branch and cover
-point coverage of the RTL in its own build folder, ``build/cov``. It builds
-the top-level testbench at TILE_DIM 2 from ``dv/tb/tb.f`` and the five unit
-testbenches at the sizes of the test list, with ``--coverage-line
---coverage-user``. It then reruns the unit testbenches and every top2 entry
-of the test list, each writing its own data file. The files of the passing
-tests are merged with verilator_coverage, and every file of ``rtl/`` except
-the checkers is reported. A known failure is run and reported, but its data
-is left out. Annotated sources are written to ``build/cov/annotate``.
+Line, branch and cover point coverage of the RTL is taken from the runs of
+the test list itself. The five unit testbenches and the top-level testbench
+of build-td2 are built with ``--coverage-line --coverage-user``. Every size
+of a unit testbench writes its data to ``coverage.dat`` in the build folder
+of its entry (``build/tests/UNIT``), and every top2 entry writes
+``TEST.sSEED.dat`` beside its log in ``build/verif/td2``. The coverage entry
+(``scripts/coverage.sh``) starts when every unit and top2 entry has ended. It
+merges the data of the entries that the runner recorded as passed with
+verilator_coverage, in ``build/cov``, and reports every file of ``rtl/``
+except the checkers. The data of a known failure is reported and left out,
+and a unit or top2 entry that failed, or passed without data, fails the
+coverage entry. Annotated sources are written to ``build/cov/annotate``.
+``make coverage`` runs the unit and top2 entries of the list with the runner
+and then the same merge.
 
 Verilator 5.052 places a line point on every block of statements and on
 every arm of an if, else if, else or case item. It places a branch point on
@@ -2095,10 +2109,14 @@ alone with Verilator at TILE_DIM 2. A row that fails this check, or whose
 test then fails in its own build, is reported as not built and not as
 killed, and the mutants entry fails while such a row is in the table. A unit
 testbench of several sizes stops at the first failing size in a mutant run
-(STOP_AT_FIRST_FAILURE=1).
+(STOP_AT_FIRST_FAILURE=1). A test that needs another entry (the top2 tests
+need build-td2) has that entry run on the copy first, with the same command
+and flags as in the tree, so the compiler cache serves every object that the
+fault leaves unchanged.
 
 The limit of one row is 2400 s (MUTANT_TIMEOUT) and covers the build of the
-unit testbench as well as the test. Every outcome line gives its time. The
+unit testbench as well as the test. Every outcome line gives its wall time
+and the CPU time of the whole row. The
 CI run of the previous release did not account for four rows, and only the
 last rows of its log were kept. The likely cause was the earlier limit of
 900 s, which was short beside the full-size build.
