@@ -659,8 +659,11 @@ state what the RTL does.
        holds for GNT_CAP up to 54 and that each flit of cap above it can add
        about one cycle to the longest head wait, and the GNT_CAP row of
        section 7.2 points to it.
-     - No test covers it yet. make perf-hotspot runs at the reset value
-       only.
+     - top2-hotspot-cap, in CI, writes GNT_CAP to 128 at TILE_DIM 2 and
+       checks the longest head wait against 9 (S - 1) + 128 + 28 cycles for
+       S senders (174 with 3 senders). It passed at seed 1 with 27 cycles.
+       top4-hotspot-cap (make test-full) and make perf-hotspot-cap run the
+       same check at TILE_DIM 4 and 8 and have not been run.
    * - C3
      - An input has open packets on all eight VCs, each with only its head
        stored, when link_up is first seen low in cycle T. Truncations are
@@ -680,7 +683,19 @@ state what the RTL does.
        which the truncation of the packet's VC is carried out, as the later
        of T + 3 and C + 2. After a link fall with eight VCs open this is at
        most T + 10.
-     - No test covers it yet.
+     - top2-trunc-eight (seed 1 in the list, also run with seeds 2 to 8). A
+       local input has a head alone stored on each of its eight VCs when
+       its link falls in cycle T. Each packet uses its own output reserve,
+       held at zero credits, and gets its credits in T + 2 + pi(v), with pi
+       the identity, its reverse and random orders, over ten falls. In
+       every second fall one VC is granted before T. Every packet whose
+       credits arrive no earlier than the later of T + 2 and C + 1 leaves as
+       its head alone with err, and every head offered by T is followed by
+       an added tail of zero data. The eight TRUNC_DOWN entries are logged
+       in VC order and show in CNT_ERRORS and ERRLOG_STATUS from T + 6 + v
+       and T + 8 + v. The input then advertises R and S in full. The core
+       agreed with section 6, so neither the RTL nor the specification
+       changed.
    * - C4
      - Section 5.7 gives the draw of cycle t from S(t - 2), and section 7.2
        has every choice use the values in force in its cycle. The draw is
@@ -703,8 +718,14 @@ state what the RTL does.
        value from cycle A + 4. Section 5.7 gives the cycle of each value a
        draw uses and limits "never G" to draws other than that of A + 2
        after a SWITCH_ID write.
-     - No test covers it yet. No test compares inter_group with a model in
-       the cycles after a GROUP_COUNT or SWITCH_ID write.
+     - top2-draw-write compares the inter_group of every Valiant packet
+       with a model of the draws of sections 5.7 and 7.2, while GROUP_COUNT
+       is written from 4 to 8 and back and SWITCH_ID from group 0 to 2 and
+       back, 40 times each in mid-traffic. With seeds 1 to 8, 577 to 674
+       Valiant packets per run took a group from a slot filled by a draw of
+       cycles A to A + 4, and 167 to 202 heads depended on a draw that the
+       values of their own cycle would have changed. The model self-test
+       (tb-model) checks both cases of this row.
 
 The metric bus per tile row was found clean. The bus only moves the wiring
 of row bank r from mr_cong to mr_top, and every input still reads a flop of

@@ -64,10 +64,14 @@ two ordered packets with the same source, destination and class that enter
 on one input VC (one input port and one in_vc), the older must leave first.
 Ordered packets of one flow that enter on different input VCs or different
 inputs are not compared, because the Interface Specification, section 10,
-leaves their order free. CNT_NONMIN of an input must be at least the number
-of its packets that left on a Valiant route and at most that number plus its
-packets not delivered that had a Valiant route, and CNT_REVISED likewise for
-Valiant routes taken at the first local hop.
+leaves their order free. Holding ordered requests and responses of one pair
+behind each other would make responses wait on request-class outputs, which
+the class split exists to prevent. An ordered flow takes the deterministic
+minimal route with fixed VC levels, so upstream switches hand it to one
+input VC. CNT_NONMIN of an input must be at least the number of its packets
+that left on a Valiant route and at most that number plus its packets not
+delivered that had a Valiant route, and CNT_REVISED likewise for Valiant
+routes taken at the first local hop.
 
 With these rules ``make test`` with TEST_FILTER ``^(top2-|tb-model$)`` and
 JOBS 3 passed build-td2, all 59 top2 entries and tb-model. Over the top2
@@ -370,9 +374,9 @@ Mutant check          mutants                             6000 s  unit-tile,
                                                                   build-td2
 Lint and elaboration  lint, elab                          3600 s
 Reference model       tb-model                            300 s
-TILE_DIM 2            58 top-level tests                  600 s   build-td2
+TILE_DIM 2            61 top-level tests                  600 s   build-td2
                                                                   (needs)
-TILE_DIM 2, adaptive  20 adaptive routing and             600 s   build-td2
+TILE_DIM 2, adaptive  22 adaptive routing and             600 s   build-td2
                       congestion tests                            (needs)
 TILE_DIM 2, register  7 register port collision tests,    600 s   build-td2
 port                  credit-edge, event-burst and                (needs)
@@ -381,9 +385,9 @@ Coverage              coverage                            600 s   every unit and
                                                                   top2 entry
 ====================  ==================================  ======  ===============
 
-The 100 entries lint and elaborate the design (section 8), run the five unit
+The 105 entries lint and elaborate the design (section 8), run the five unit
 testbenches and the reference model self-test, and build the top-level
-testbench at TILE_DIM 2 for its 88 tests. These are directed and random, with
+testbench at TILE_DIM 2 for its 93 tests. These are directed and random, with
 errors, backpressure and resets under traffic, and include seed variants of
 random, in-down, out-down, credit-cross, credit-shared and window-mix. The
 request window is stressed by top2-hold-window, top2-window-target,
@@ -416,6 +420,8 @@ top4-directed      2400 s  build-td4 (needs)   Directed test, seed 1
 top4-smoke         900 s   build-td4 (needs)   Smoke test, seed 1
 top4-random        1800 s  build-td4 (needs)   Random test, seed 1
 top4-hotspot-late  1800 s  build-td4 (needs)   Late hot spot, seed 1
+top4-hotspot-cap   1800 s  build-td4 (needs)   Hot spot with GNT_CAP at 128,
+                                               seed 1
 =================  ======  ==================  ==============================
 
 The directed test sends every phase and level from every input to every
@@ -541,6 +547,7 @@ top4-directed      9 min of wall time           The ``.ci/run`` on the earlier
 top4-smoke,        Not recorded
 top4-random,
 top4-hotspot-late
+top4-hotspot-cap   Not run
 =================  ===========================  =================================
 
 The following figures are an estimate from the CPU times above, made
@@ -756,9 +763,11 @@ local hop                     top2-adapt-once,          head that is revised, no
                               scoreboard                ordered or above L0 on a local input, or
                                                         nonminimal on an endpoint input, leaves
                                                         off the route its fields name
-Valiant group from the LFSR,  top2-valiant-draw, every  inter_group is G, dst_group or not below
-never the source or           adaptive entry            GROUP_COUNT, or a packet goes Valiant
-destination group                                       with fewer than 3 groups
+Valiant group from the LFSR,  top2-valiant-draw,        inter_group is G, dst_group or not below
+never the source or           top2-valiant-slot,        GROUP_COUNT, a packet goes Valiant with
+destination group             top2-draw-write, every    fewer than 3 groups, or a head does not
+                              adaptive entry            take the first candidate of the slots
+                                                        that the model gives it (section 2.12)
 Ordered packets on the        top2-ordered-adaptive,    An ordered packet leaves on a Valiant
 deterministic minimal route   top2-adapt-once,          route or another port, or overtakes an
                               scoreboard                earlier packet of its flow and input VC
@@ -821,16 +830,18 @@ Corner: credit returned in    top2-credit-race,         A probe takes other than
 the cycle one is consumed at  top2-credit-shared,       after the return is swept over 41
 zero                          top2-credit-cross,        cycles, reached by c_credit_zero_race
                               top2-credit-pool
-Corner: Valiant selector      top2-valiant-draw         inter_group is G or dst_group, reached
-draws the source or                                     by c_draw_source and c_draw_destination
-destination group
+Corner: Valiant selector      top2-valiant-draw,        inter_group is G or dst_group, reached
+draws the source or           top2-valiant-slot,        by c_draw_source and c_draw_destination,
+destination group             top2-draw-write           or a slot that holds dst_group or the new
+                                                        G is not fetched again (section 2.12)
 Target: zero-load latency at  make perf-latency,        Longest head in to head out above 24
 most 24 cycles                top2-perf-latency         cycles
 Target: uniform random        make perf-uniform,        Accepted throughput below 0.90
 throughput at least 90 %      top2-perf-uniform
 Target: 63-to-1 hot spot      make perf-hotspot, make   Longest head wait above 640 cycles, or
 head wait at most 640 cycles  perf-hotspot-late,        above 9 per sender plus GNT_CAP plus 28
-                              top2-hotspot-late         at the reduced sizes
+                              top2-hotspot-late,        at the reduced sizes and with GNT_CAP
+                              top2-hotspot-cap          at 128
 Target: 80 % nonminimal       make perf-adaptive,       Fewer than 80 % nonminimal, or more than
 within 100 cycles at zero     top2-adaptive-zero,       2 % nonminimal when idle
 credits, at most 2 % when     top2-adaptive-idle
@@ -895,6 +906,32 @@ The following limits remain.
     DROP_DOWN and EPOCH_DISCARD as outcomes after the port is up again.
   - While a test marks a bank swap as near, every head may be routed by
     either bank.
+
+- top2-trunc-granted covers packets with several stored flits that are
+  granted around an input link fall (the Interface Specification, section
+  6). Local input 0 holds open packets of 2 to 8 stored flits with no tail,
+  on one VC or on several. Each packet uses an output reserve of its own,
+  which holds no credits until the n credits of the whole packet arrive in
+  cycle T + d, with d swept from -24 to 10, and link_up falls in T. Of 420
+  rounds, 245 take every pair of d and stored flits on one VC, 70 spread the
+  stored flits of one VC over 20 to 30 cycles with the last 1 to 3 cycles
+  before T, and 105 use a random set of 2 to 8 VCs. out_ready stays high,
+  falls in a window around T, or is low at random. The test fails when a
+  packet does not leave exactly once on the model's port, VC and reserve
+  with its stored flits in order, when a head offered by T lacks an added
+  tail of zero data with err, when a packet whose credits arrive no earlier
+  than the later of T + 2 and C + 1 does not end on its last stored flit
+  with err, when the TRUNC_DOWN entries, CNT_ERRORS or ERRLOG_STATUS differ
+  from section 7.4, when the advertisement after link-up differs from R
+  and S, or when a probe one flit larger than the charge left in the
+  reserve leaves before one more credit arrives. With seeds 1 to 3 it
+  passed, with 120 to 125 heads offered by T (40 to 50 of them with the
+  last stored flit taken 1 to 3 cycles before T), 169 to 181 packets of the
+  second case and 523 to 549 packets between the two cases. The gap that
+  reading had suggested for the first case, a head offered by T whose last
+  stored flit is still unread when the truncation is carried out, did not
+  show. A head left at least 12 cycles after its credits arrived, so the
+  first case needs credits by T - 12.
 
 The new entries were run with ``dv/tb/run.sh 2 TEST SEED`` for seeds 1 to
 3, and all passed. ``make test`` with TEST_FILTER ``^top2-`` and JOBS 3
@@ -1020,6 +1057,19 @@ core reset under traffic                              than 512 flits taken, when
                                                       fills at once
 Input link down after every   top2-in-down-tail       No added tail of zero data with err
 stored flit has left                                  after the stored flits
+Input link down with a head   top2-trunc-eight        A packet leaving other than once, or
+alone stored on each of the                           off the port and VC of the model. A
+eight VCs, the credits of                             head offered by T without an added
+each packet arriving around                           tail of zero data with err. A head
+the boundary of its VC                                whose credits arrive no earlier than
+                                                      the later of T + 2 and C + 1 not
+                                                      leaving alone as the tail with err.
+                                                      TRUNC_DOWN entries other than VC 0
+                                                      to 7 in order, CNT_ERRORS or
+                                                      ERRLOG_STATUS showing the entry of
+                                                      VC v other than from T + 6 + v and
+                                                      T + 8 + v, an advertisement other
+                                                      than R and S after link-up.
 Output down with packets      top2-out-down-refill    A packet for the port delivered, a
 waiting at the input                                  later one not dropped as DROP_DOWN,
                                                       credits not home while the port is
@@ -1083,7 +1133,8 @@ Pool overflow      POOL_OVF        top2-pool-ovf           A credit returned for
                                                            flit, a head that does not
                                                            drop its packet
 Input link down    TRUNC_DOWN      top2-in-down,           As in the table above
-mid-packet                         top2-out-down
+mid-packet                         top2-out-down,
+                                   top2-trunc-eight
 Mid-packet         TRUNC_TIMEOUT   top2-timeout            Truncation after a pause
 timeout                                                    below RX_TIMEOUT or at
                                                            RX_TIMEOUT 0, none after a
@@ -1836,6 +1887,85 @@ top2-smoke, top2-core-reset, top2-reset-busy, top2-reset-axi,
 top2-reset-refill and the two link-edge tests passed seed 1 with
 ``dv/tb/run.sh``. The other entries and coverage were not run for them.
 
+2.12 Valiant draws and slots
+----------------------------
+
+The reference model also follows the Valiant draws of the Interface
+Specification, section 5.7 (``ValiantModel`` in ``dv/tb/model.h``). The
+harness feeds it from the pins: every register write with the cycle in
+which it is accepted and its response, and every flit taken on an input
+link. From these the model keeps the register values in force in each cycle
+(sections 7.1 and 7.2), the LFSR state S(t) from the reset or the last
+LFSR_SEED write, the draw of each cycle with GROUP_COUNT of cycle t - 2 and
+G of cycle t - 1, and the two slots of each input with their fetches, costs
+and slot tests. It records, for each head, the slots that the head saw and
+its Valiant candidates in slot order. Truncations are not followed, so an
+input that takes a head on a VC with an open packet is left unknown. The
+model reads no metric, so the tests set every candidate on one port with
+one hop count. Slot 0 then wins every tie, and the minimal port at field 15
+costs more than any candidate, so a head with a candidate must go Valiant
+through the first one and a head without one must stay minimal.
+
+The model self-test checks the LFSR period of 65,535 steps, the seed in
+cycles R + 1 and A + 3 (a seed of 0 loading as 1), the rule that every group
+other than G is drawn within 17 (GROUP_COUNT - 1) cycles for GROUP_COUNT 3,
+4, 8, 37 and 512, the draws of design review case C4 and the slot rules on
+a small switch. The two entries are listed in the following table. Both
+run at TILE_DIM 2, with group 1 on the first global port at field 15 and
+every other group on the second global port.
+
+=======================  ==================================  ===================================
+Entry                    Stimulus                            Fails on
+=======================  ==================================  ===================================
+top2-valiant-slot        GROUP_COUNT 8 and G 0, the LFSR     A Valiant group that is not a
+                         from its reset seed. 300 adaptive   candidate or not the first one, a
+                         heads to group 1 from the endpoint  head with a candidate that stays
+                         input and 300 from the local input  minimal, fewer than half of the
+                         at level 0, 0 to 2 payload flits    heads after the first four of an
+                         and 1 to 9 cycles between packets   input with two candidates, or fewer
+                                                             than 40 slots seen holding group 1
+top2-draw-write          Adaptive heads to group 1 from the  As top2-valiant-slot, or fewer than
+                         same inputs every 1 to 4 cycles,    100 Valiant packets that saw a slot
+                         while GROUP_COUNT is written from   filled by a draw of cycles A to
+                         4 to 8 and back and SWITCH_ID from  A + 4 after a write accepted in
+                         group 0 to 2 and back, 40 times     cycle A, fewer than 20 packets that
+                         each, with an LFSR_SEED write       saw a draw that the values of its
+                         (once 0) every 8 rounds. Endpoint   own cycle would change, or fewer
+                         heads carry the G of their cycle    than 10 slots from A + 2 or A + 3
+=======================  ==================================  ===================================
+
+Both entries were run with ``dv/tb/run.sh`` on the RTL of this release,
+with seeds 1 to 8, and passed every time. Their results are listed in the
+following table.
+
+=======================  ======  ================================================
+Entry                    Result  Seen with seeds 1 to 8
+=======================  ======  ================================================
+top2-valiant-slot        Pass    All 600 heads Valiant through their first
+                                 candidate, 396 to 435 of 592 heads with two
+                                 candidates, 157 to 197 slots holding group 1
+                                 at a head, 124 to 145 of them fetched again by
+                                 the next head
+top2-draw-write          Pass    7,094 to 7,640 heads, of which 79 to 124 with
+                                 no candidate stayed minimal and all others
+                                 went through their first candidate, 577 to 674
+                                 Valiant packets with a slot from a window and
+                                 167 to 202 packets with a draw that differs
+                                 from that of the values of its own cycle
+=======================  ======  ================================================
+
+Each entry was shown to fail with a changed model, and the changes were not
+kept. top2-valiant-slot failed (114 errors, seed 1) when a slot that holds
+dst_group is not costed, and also when the reset seed is loaded one cycle
+late. top2-draw-write failed (361 errors, seed 1) when the draws from cycle
+7,000 on take every value of their own cycle, and also when a seed is loaded
+in A + 4. After the harness change a ``TEST_FILTER`` run of
+``scripts/run_tests.sh`` with JOBS 2 passed build-td2, tb-model, the 22
+entries of the adaptive routing group of the test list (the two new ones
+among them) and top2-csr-same-cycle and top2-csr-channels, which drive the
+AXI4-Lite pins themselves. The other entries, coverage and the mutants were
+not run for this change.
+
 3 Full-size runs
 ================
 
@@ -1889,6 +2019,25 @@ difference shows. While packets carried the time since window entry into
 the tile switch and the output arbiter, the first head of the late input was
 granted in its turn, then lost the output arbiter to 8 packets granted after
 it and waited 257 cycles behind 28 heads.
+
+``make perf-hotspot-cap`` runs the hot spot of ``make perf-hotspot`` with
+GNT_CAP written to 128 and read back. The 640-cycle target holds only up to
+a GNT_CAP of 54 (the Interface Specification, section 11), so every head
+must leave within 9 (S - 1) + 128 + 28 cycles for S senders, which is 714
+cycles at full size. The results with seed 1 are listed in the following
+table, in cycles.
+
+=========================  =======  =====  =================  =======
+Run                        Senders  Bound  Longest head wait  Result
+=========================  =======  =====  =================  =======
+top2-hotspot-cap (CI)      3        174    27                 pass
+top4-hotspot-cap           15       282                       not run
+``make perf-hotspot-cap``  63       714                       not run
+=========================  =======  =====  =================  =======
+
+At TILE_DIM 2 the longest wait is 27 cycles at a GNT_CAP of 54 and of 128,
+so only the larger sizes can show the growth of review finding C2 (the
+Design Review, section 8).
 
 4 Unit budgets and rates
 ========================
@@ -2170,19 +2319,28 @@ overflow events of mr_tx.
    scripts/mutants_draw.sh 25 mr_rx_event:1 'mr_rx_credit:2:advertised' \
      'mr_tx:2:over|same_pool'
 
-of the Microarchitecture document. M01, M03, M44, M53 and M56 moved with
-their lines to ``rtl/mr_ibuf_window_ctrl.sv`` when the request window was
-split for layout (the Implementation document, section 2.8), and each was
-run again there with ``scripts/mutant_run.sh`` and killed by unit-ibuf.
+M62 and M63 were drawn with seed 31 by the command below, on the slot
+costing lines of mr_route (the Interface Specification, section 5.7).
+
+::
+
+   scripts/mutants_draw.sh 31 'mr_route:2:slot_cost'
+
+M01, M03, M44, M53 and M56 moved with their lines to
+``rtl/mr_ibuf_window_ctrl.sv`` when the request window was split for layout
+(the Implementation document, section 2.8), and each was run again there
+with ``scripts/mutant_run.sh`` and killed by unit-ibuf.
 
 6.3 Outcomes
 ------------
 
-In the ``.ci/run`` of this release the whole table of 41 rows gave 38
-killed, 2 proved equivalent (M12 and M34) and 1 waived (M24) in 684 s, and
-no row took longer than 317 s. In the run before the window was rebuilt the
-42 rows gave 39 killed, 2 proved equivalent and 1 waived in 2,990 s. The
-rows of the third draw (M45 to M56) were not in the table at that run.
+In the ``.ci/run`` of section 9 (revision 86aba21) the table of 56 rows gave
+53 killed, 2 proved equivalent (M12 and M34) and 1 waived (M24). An earlier
+run of the table of 41 rows gave 38 killed, 2 proved equivalent and 1 waived
+in 684 s, with no row longer than 317 s. In the run before the window was
+rebuilt the 42 rows gave 39 killed, 2 proved equivalent and 1 waived in
+2,990 s. The rows of the third draw (M45 to M56) were not in the table at
+those two runs.
 
 The new rows of the second draw and the rows that had survived before it
 were first run one at a time with ``scripts/mutant_run.sh``, on the RTL of
@@ -2319,10 +2477,33 @@ M22    mr_csr_evq      unit-csr   Killed, ERRLOG_DATA other than the entry    58
 M23    mr_csr          unit-csr   Killed, BANK_CTRL reset value               88 s
 =====  ==============  =========  ==========================================  ======
 
+The rows of the fifth draw, on the slot costing of mr_route, were run one
+at a time with ``scripts/mutant_run.sh`` on the RTL with the slot costing.
+Their outcomes are listed in the following table.
+
+=====  ========  =======  ============================================  ======
+Row    Unit      Test     Outcome                                       Time
+=====  ========  =======  ============================================  ======
+M62    mr_route  unit-rx  Killed, a Valiant candidate is the            46 s
+                          destination group
+M63    mr_route  unit-rx  Killed, a_cost_destination (a slot holding    47 s
+                          the destination group not costed)
+=====  ========  =======  ============================================  ======
+
+Both were killed again on revision 96506db, in 38 s and 43 s. In the last CI
+run of the whole table each was killed in 61 s, and that mutants entry
+failed with two rows not accounted for. Those were M25 and M26, whose lines
+the slot costing had moved down by four in ``rtl/mr_route.sv`` (to lines 370
+and 357), so the run found the old line text missing. Both rows moved with
+their lines, and each was then run alone with ``scripts/mutant_run.sh`` and
+killed by unit-rx (58 s and 57 s). A run of the whole table on revision
+96506db with four jobs, before the move, gave 53 killed, 2 proved
+equivalent, 1 waived and only M25 and M26 not accounted for.
+
 The following were not run on this RTL:
 
-- the mutant check as a whole (the mutants entry) and the rows of the table
-  that are not listed above,
+- a passing run of the mutant check as a whole (the mutants entry), and the
+  rows of the table that are not listed above,
 - unit-ibuf with the turn check at seeds 2 and 3.
 
 7 Formal proofs
@@ -2371,8 +2552,10 @@ flit at a link_up edge (the Design Review, section 7), the event slots of
 mr_rx and mr_tx and the advertisement cycle of mr_rx_credit (section 2.9),
 the split of the tile switch and of the request window into modules, which
 was proved equivalent (the Implementation document, sections 2.5 and 2.8),
-the signed headroom compare of mr_col_alloc and the metric row buses of
-mr_cong. The TILE_DIM 2 perf tests of the README were run on this release.
+the signed headroom compare of mr_col_alloc, the metric row buses of
+mr_cong and the Valiant slot costing of mr_route (the Interface
+Specification, section 5.7). The TILE_DIM 2 perf tests of the README were
+run on revision 96506db, with the slot costing.
 
 =======================================  ==================================  =========
 Run                                      Result                              Wall time
@@ -2386,7 +2569,7 @@ Full-size compile                        Built, 1.3 GB peak                  39 
 ``perf-adaptive``
 top8-smoke, seed 1                       Pass, 6,813 cycles                  5.5 min
 TILE_DIM 2 perf tests of the README on   Pass, figures of the README         under 1 min
-this release, seed 1                                                         each
+revision 96506db, seed 1                                                     each
 Register port tests of sections 2.8 and  Pass, seeds 1 to 3                  under 1 min
 2.9 on the merged RTL                                                        each
 Tile switch split against 3098c57        Equivalent at TILE_DIM 2 and 4      4 and 18 s
