@@ -467,59 +467,75 @@ entry itself has not been run.
 2.4 Entry times
 ---------------
 
-The entry times were measured on the development machine (8 cores, 24 GB)
-while it was shared with other builds at a load average of 15 to 45, so the
-wall times are several times the CPU times. The CPU times come from
-/usr/bin/time around each entry, as given on the result lines of the runner,
-or around the named command. The entries of ``dv/tests.txt`` were run with
-``make test`` and TEST_FILTER, lint and elab with ``make lint``
-and ``make elab``, and formal with the test list before the TILE_DIM 8 and 4
-entries moved out. Their times are listed in the following table.
+One ``.ci/run`` must take at most 7,200 s of CPU time (the user and system
+time of all its processes). On a machine with two cores the runner takes one
+entry at a time, so the wall time there is about the CPU time, and the run
+then ends within the CI limit of 120 minutes.
 
-==============  ==============  ==============  ===================================
-Entry           CPU time        Wall time       Note
-==============  ==============  ==============  ===================================
-unit-tile       105 s           395 s           Most objects in the compiler
-                                                cache, cold build not measured
-unit-ibuf       224 s           493 s           389 s of wall time before, at -Os
-                                                without coverage
-unit-col        150 s           173 s           266 s of wall time at -Os
-unit-rx         247 s           545 s           At -Os, not measured at -O0
-unit-csr        126 s           134 s           334 s of wall time at -Os
-mutants                                         Not measured as a whole, rows in
-                                                the next table
-build-td2       508 s           1,472 s         Cold compiler cache
-coverage                                        Not measured as a whole. The run
-                                                was stopped during its TILE_DIM 2
-                                                build, and its reruns of unit-rx
-                                                and unit-ibuf passed in 415 s and
-                                                319 s of wall time.
-lint            720 s           2,924 s         Largest process 5.7 GB
-                                                (Verilator at TILE_DIM 4)
-elab            453 s           1,549 s
-formal          101 s           619 s
-tb-model        6 s             21 s
-top2 tests      503 s in all,   1,672 s in all  Run one at a time. The 40
-                1 to 77 s each                  entries that came before
-                                                top2-hold-window and the window
-                                                tests, which were not timed.
-==============  ==============  ==============  ===================================
+The times below come from one ``.ci/run`` in a fresh clone with an empty
+HOME, on revision 4885ed1, on the development machine (8 cores, 23 GB)
+shared with a layout and other builds at a load average of about 20. The
+CPU times are those of the result lines of the runner, and the wall times
+are several times those of an idle machine. The run ended with 105 passed
+and 0 failed. The times are listed in the following table.
 
-Single mutant rows were run one at a time with
-``scripts/mutant_run.sh ID``, after the unit entry of their test had filled
-the cache. Their times are listed in the following table.
+==================  ========  =========  ====================================
+Entry               CPU time  Wall time  Note
+==================  ========  =========  ====================================
+formal              316 s     784 s
+unit-tile           528 s     841 s      Cold compiler cache
+unit-ibuf           203 s     404 s
+unit-col            142 s     282 s
+unit-rx             85 s      114 s
+unit-csr            76 s      124 s
+build-td2           365 s     527 s      With coverage, cold compiler cache
+mutants             2,766 s   1,119 s    58 rows, 8 at a time
+lint                555 s     1,655 s    Mostly the Verilator lint of mr_top
+                                         at TILE_DIM 4, as the one at
+                                         TILE_DIM 2 takes 45 s alone
+elab                111 s     367 s
+tb-model            6 s       14 s
+93 top2 tests       972 s     2,566 s    1 to 119 s of CPU time each
+coverage            2 s       2 s        Merge and report only
+Sum of the entries  6,127 s
+Whole ``.ci/run``   6,128 s   37 min     /usr/bin/time -v around the run
+==================  ========  =========  ====================================
 
-=====  ==========================  ========  =========
-Row    Test                        CPU time  Wall time
-=====  ==========================  ========  =========
-M02    unit-ibuf                   30 s      43 s
-M36    unit-ibuf                   69 s      138 s
-M01    unit-ibuf, compiled at -Os  251 s     1,308 s
-M05    unit-tile                   184 s     428 s
-M31    top2-cong-field             350 s     770 s
-M34    eqy                         33 s      71 s
-M12    eqy                         207 s     618 s
-=====  ==========================  ========  =========
+CPU times vary by about 15 % between runs on the loaded machine. A second
+run of the same method, on revision 4ec2884 before the merge of the
+truncation and Valiant draw tests, took 5,586 s (mutants 2,419 s, top2 tests
+869 s). A run of the list before coverage was taken from the test entries,
+on revision 96506db, took 6,426 s. Its coverage entry took 1,524 s for its
+own TILE_DIM 2 build and a second run of every unit and top2 test, its
+mutant check 2,083 s and its top2 tests 571 s. The top2 tests now run on the
+coverage build, which makes them about 30 % slower (top2-valiant-draw 43.6 s
+against 33.5 s of CPU time, top2-probe-vcs 45.8 s against 34.9 s). The
+coverage report of revision 4ec2884 was identical, file by file and cover
+point by cover point, to that of revision 96506db, which has the same RTL
+and tests.
+
+The mutant rows that took the most CPU time in the run on revision 4885ed1
+are listed in the following table. The other rows took 8 to 92 s each. The
+test time is that of the outcome line, which holds the build of a unit
+testbench but not the build-td2 run on the copy before a top2 test.
+
+=====  ================  ========  =========
+Row    Test              CPU time  Test time
+=====  ================  ========  =========
+M31    top2-cong-field   291 s     1 s
+M08    unit-tile         162 s     468 s
+M47    unit-tile         160 s     350 s
+M07    unit-tile         148 s     428 s
+M06    unit-tile         143 s     441 s
+M09    unit-tile         142 s     425 s
+M05    unit-tile         139 s     426 s
+=====  ================  ========  =========
+
+M31 rebuilds the root of the TILE_DIM 2 model, which holds every unit
+outside mr_tile and mr_ibuf. The unit-tile rows M05, M06, M07 and M09 took
+35 to 37 s each in the run on revision 4ec2884 with the same faults, so
+their compiles missed the compiler cache in this run. The cause was not
+found.
 
 Before the build check of section 6.1 was narrowed to the mutated module,
 every row also linted the whole of mr_top at TILE_DIM 2. That took 48 s of
@@ -549,14 +565,6 @@ top4-random,
 top4-hotspot-late
 top4-hotspot-cap   Not run
 =================  ===========================  =================================
-
-The following figures are an estimate from the CPU times above, made
-before the ``.ci/run`` of section 9, and were not measured. One run of the
-list would take about 170 minutes of CPU time, most of it in the mutant
-check (about 65 minutes) and the coverage entry (about 30 minutes). The
-longest chain is unit-tile followed by the mutant check, which gives 20 to
-27 minutes of wall time on 8 idle cores. On 2 cores, where the runner takes
-one entry at a time, a run would take 90 to 100 minutes.
 
 2.5 Tile switch claim and alternate route
 -----------------------------------------
@@ -2121,28 +2129,28 @@ and FSM coverage were not measured.
 5.2 Figures
 -----------
 
-The coverage entry of the last ``.ci/run`` ran on the RTL of this release,
-with the rebuilt request window, and passed in 14 minutes. Its figures are
-listed in the following table.
+The coverage entry of the ``.ci/run`` of section 2.4 (revision 4885ed1)
+merged the data of the unit and top2 entries and passed in 2 s. Its figures
+are listed in the following table.
 
 ==================================  ==============  ===========================
 Figure                              Target          Measured
 ==================================  ==============  ===========================
-Line points of rtl/                 90 %            98.7 % (617 of 625)
-Branch points of rtl/               90 %            99.0 % (1,031 of 1,041)
-Cover points of cover_points.txt    every one hit   25 of 25
+Line points of rtl/                 90 %            98.8 % (650 of 658)
+Branch points of rtl/               90 %            99.0 % (1,045 of 1,056)
+Cover points of cover_points.txt    every one hit   27 of 27
 Excluded                                            15 line and 11 branch
                                                     points in mr_ram_1r1w
 ==================================  ==============  ===========================
 
-The run also reached the six cover points that are not in the list yet
-(c_order_held, c_order_busy, c_order_tail_down, c_local_move, c_rank_three
-and c_two_vcs_granted). Before the window was rebuilt, the same entry gave
+The run also reached the seven cover points that are not in the list yet
+(c_order_held, c_order_busy, c_order_tail_down, c_local_move, c_rank_three,
+c_move_read_above_low and c_two_vcs_granted). Before the window was rebuilt, the same entry gave
 98.6 % (584 of 592) and 99.2 % (969 of 977) in 48 minutes.
 
-An earlier run of make coverage took 32 minutes with the TILE_DIM 2 build of
-the run before it, and that run took 84 minutes with its own build, both
-beside other builds.
+Before the data was taken from the test entries, the coverage entry built
+the TILE_DIM 2 testbench and the unit testbenches again and reran every
+test, which took 1,524 s of CPU time on revision 96506db.
 
 5.3 Cover points
 ----------------
@@ -2334,6 +2342,9 @@ with ``scripts/mutant_run.sh`` and killed by unit-ibuf.
 6.3 Outcomes
 ------------
 
+In the ``.ci/run`` of section 2.4 (revision 4885ed1) the table of 58 rows
+gave 55 killed, 2 proved equivalent (M12 and M34) and 1 waived (M24) in
+1,119 s of wall time and 2,766 s of CPU time.
 In the ``.ci/run`` of section 9 (revision 86aba21) the table of 56 rows gave
 53 killed, 2 proved equivalent (M12 and M34) and 1 waived (M24). An earlier
 run of the table of 41 rows gave 38 killed, 2 proved equivalent and 1 waived
@@ -2545,6 +2556,13 @@ to two layouts ran beside it, and the memory left on the machine fell under
 Coverage reached 98.8 % of lines and 99.0 % of branches, the mutant check
 gave 53 killed, 2 proved equivalent and 1 waived, and ``make formal`` passed
 its 14 lines. After it only documents changed.
+
+A later ``.ci/run`` on revision 4885ed1, with coverage taken from the test
+entries and with the truncation and Valiant draw tests, ended with 105
+passed and 0 failed in 37 minutes of wall time and 6,128 s of CPU time
+(section 2.4). Coverage reached 98.8 % of lines and 99.0 % of branches, the
+mutant check gave 55 killed, 2 proved equivalent and 1 waived, and
+``make formal`` passed its 14 lines.
 
 The runs listed below were made outside the list. The full-size runs used
 revision 00ddb46, whose RTL differs from this release in the intake of a
