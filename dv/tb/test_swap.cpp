@@ -27,6 +27,7 @@ class FlowWatch {
   struct Sent {
     uint32_t id = 0;
     int in = 0;
+    int vc = 0;
     int flow = 0;
     uint64_t sent = 0;
     int port = -1;
@@ -95,6 +96,7 @@ class FlowWatch {
     Sent s;
     s.id = p.id;
     s.in = fl.in;
+    s.vc = p.vc;
     s.flow = f;
     sent_[p.id] = s;
     fl.ids.push_back(p.id);
@@ -172,28 +174,32 @@ class FlowWatch {
     return g;
   }
 
-  // At every input, a packet routed by the new bank of a swap leaves after
-  // the tails of all packets that the input routed by the old bank.
+  // At every input VC, a packet routed by the new bank of a swap leaves
+  // after the tails of all packets that the input VC routed by the old bank.
+  // The hold is per input VC, so flows of one input on two VCs are checked
+  // apart.
   int check_inputs(int ports) const {
     int faults = 0;
     for (int in = 0; in < ports; ++in) {
-      for (size_t k = 0; k < swaps_.size(); ++k) {
-        const Sent* old_last = nullptr;
-        const Sent* new_first = nullptr;
-        for (const auto& kv : sent_) {
-          const Sent& s = kv.second;
-          if (s.in != in || !s.leaves) continue;
-          int g = generation(s);
-          if (g == int(k) && (!old_last || s.tail > old_last->tail)) old_last = &s;
-          if (g == int(k) + 1 && (!new_first || s.head < new_first->head)) new_first = &s;
+      for (int vc = 0; vc < kNumVcs; ++vc) {
+        for (size_t k = 0; k < swaps_.size(); ++k) {
+          const Sent* old_last = nullptr;
+          const Sent* new_first = nullptr;
+          for (const auto& kv : sent_) {
+            const Sent& s = kv.second;
+            if (s.in != in || s.vc != vc || !s.leaves) continue;
+            int g = generation(s);
+            if (g == int(k) && (!old_last || s.tail > old_last->tail)) old_last = &s;
+            if (g == int(k) + 1 && (!new_first || s.head < new_first->head)) new_first = &s;
+          }
+          if (!old_last || !new_first || new_first->head > old_last->tail) continue;
+          ++faults;
+          error("in %d vc %d, swap %zu: new-bank packet %u (flow %d) leaves out %d at %llu, "
+                "old-bank packet %u (flow %d) ends on out %d at %llu",
+                in, vc, k + 1, new_first->id, new_first->flow, new_first->port,
+                (unsigned long long)new_first->head, old_last->id, old_last->flow,
+                old_last->port, (unsigned long long)old_last->tail);
         }
-        if (!old_last || !new_first || new_first->head > old_last->tail) continue;
-        ++faults;
-        error("in %d, swap %zu: new-bank packet %u (flow %d) leaves out %d at %llu, old-bank "
-              "packet %u (flow %d) ends on out %d at %llu",
-              in, k + 1, new_first->id, new_first->flow, new_first->port,
-              (unsigned long long)new_first->head, old_last->id, old_last->flow, old_last->port,
-              (unsigned long long)old_last->tail);
       }
     }
     return faults;
