@@ -624,6 +624,10 @@ void test_swap_down(Harness& h) {
   FlowWatch w(h);
   int f = w.add(in, endpoint, 0);
   h.start();
+  // A step can raise more events than the 16 entries of the log hold, when
+  // short packets put many heads into the swap window, so lost entries are
+  // taken from the drop counters.
+  h.allow_log_loss = true;
 
   int want = 0;
   int queued = 0;
@@ -632,6 +636,9 @@ void test_swap_down(Harness& h) {
     w.send(f, h.rng.range(0, 8));
     ++queued;
   });
+  auto drops_of = [&](int port) {
+    return int64_t(h.read_ok(reg::port_reg(port, reg::kCntDrops)));
+  };
 
   // a few old-bank packets let the new-bank ones request before the drop
   struct Step {
@@ -646,6 +653,9 @@ void test_swap_down(Harness& h) {
     int nb = 1 - sel;
     int first_old = queued;
     size_t log_before = h.log.size();
+    uint32_t lost_before = h.log_lost;
+    int64_t out_drops_before = drops_of(st.old_port);
+    int64_t in_drops_before = drops_of(in);
     write_entry(h, nb, endpoint, st.new_port);
 
     // flow toward the old output, which holds it granted and unsent
@@ -733,12 +743,25 @@ void test_swap_down(Harness& h) {
       if (h.log[k].code == kEpochDiscard && h.log[k].port == st.old_port) ++discards;
       if (h.log[k].code == kDropDown && h.log[k].port == in) ++drops;
     }
-    info("%d of %d packets not delivered, %d EPOCH_DISCARD, %d DROP_DOWN", lost,
-         want - first_old, discards, drops);
-    if (discards == 0) error("no packet was granted to output %d when it went down", st.old_port);
-    if (discards + drops != lost)
-      error("%d packets of the flow not delivered, %d EPOCH_DISCARD and %d DROP_DOWN events", lost,
-            discards, drops);
+    int log_lost = int(h.log_lost - lost_before);
+    info("%d of %d packets not delivered, %d EPOCH_DISCARD, %d DROP_DOWN, %d entries lost", lost,
+         want - first_old, discards, drops, log_lost);
+    if (discards + drops + log_lost != lost)
+      error("%d packets of the flow not delivered, %d EPOCH_DISCARD and %d DROP_DOWN events, %d "
+            "entries lost",
+            lost, discards, drops, log_lost);
+
+    // the drop counters of the old output and the input count every event
+    int64_t out_drops = drops_of(st.old_port) - out_drops_before;
+    int64_t in_drops = drops_of(in) - in_drops_before;
+    if (out_drops == 0) error("no packet was granted to output %d when it went down", st.old_port);
+    if (out_drops + in_drops != lost)
+      error("%d packets of the flow not delivered, CNT_DROPS counts %lld on output %d and %lld "
+            "on input %d",
+            lost, (long long)out_drops, st.old_port, (long long)in_drops, in);
+    if (out_drops < discards || in_drops < drops)
+      error("CNT_DROPS counts fewer events than the log holds (%lld and %lld, %d and %d)",
+            (long long)out_drops, (long long)in_drops, discards, drops);
   }
   w.check_flow(f);
   w.check_inputs(h.P);
