@@ -466,8 +466,11 @@ empty or stale slot goes before a costed one, and slot 0 before slot 1. A
 slot that is being fetched is not chosen again. The fetch reads the entry
 from the selected bank, and the slot holds the new group from the second
 cycle after the fetch and the old one until then. A slot whose bank is
-neither the bank of the input nor the selected bank is emptied. The two
-slots never hold the same group. Both slots are empty after reset.
+neither the bank of the input nor the selected bank is emptied, and it is
+empty from the next cycle. In the cycle in which it is emptied it still
+holds its group for the test of a fetch into the other slot, and a slot
+that needs a new group also keeps its group for that test. The two slots
+never hold the same group. Both slots are empty after reset.
 
 An input routes a head in the cycle after it takes the head on in_valid. It
 routes it one cycle later when a truncated tail (section 6) was added ahead
