@@ -754,9 +754,6 @@ void ValiantModel::run_to(uint64_t cycle) {
       in.landing[0] = in.landing[1];
       in.landing[1] = Fetch();
 
-      for (Slot& s : in.slots)
-        if (s.full && s.bank != regs_.input_bank && s.bank != regs_.selected) s.full = false;
-
       // heads: intake checks of this cycle, routing of the last
       bool routed = false;
       for (auto it = in.heads.begin(); it != in.heads.end();) {
@@ -773,6 +770,11 @@ void ValiantModel::run_to(uint64_t cycle) {
         }
       }
       if (!routed) fetch(in, t);
+
+      // A slot of neither bank is emptied only after this cycle's fetch,
+      // because it still holds its group for the test against the other slot.
+      for (Slot& s : in.slots)
+        if (s.full && s.bank != regs_.input_bank && s.bank != regs_.selected) s.full = false;
     }
   }
 }

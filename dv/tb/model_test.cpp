@@ -960,6 +960,45 @@ int slot_cases() {
   return n;
 }
 
+// In the cycle in which a slot of the old bank is emptied, a fetch into the
+// other slot is still tested against its group.
+int emptied_slot_case() {
+  ValiantModel m;
+  uint64_t t;
+  slot_setup(m, t, 4);
+  int emptied = 0, held = 0;
+  bool apart = true;
+  uint32_t bank = 1;
+  for (int round = 0; round < 200; ++round) {
+    model_write(m, reg::kLfsrSeed, 0x1000 + uint32_t(round) * 0x137, t);
+    t += 8;
+    m.run_to(t - 1);
+    bank ^= 1;
+    model_write(m, reg::kBankCtrl, bank, t);
+    for (uint64_t e = t; e < t + 10; ++e) {
+      std::array<Slot, 2> before = m.slots(0);
+      m.run_to(e);
+      std::array<Slot, 2> during = m.slots(0);
+      for (int k = 0; k < 2; ++k) {
+        if (!before[size_t(k)].full || during[size_t(k)].full) continue;
+        ++emptied;
+        const Draw* d = m.draw(e);
+        if (!d || !d->valid || d->group != during[size_t(k)].group) continue;
+        ++held;
+        m.run_to(e + 2);
+        const Slot& other = m.slots(0)[size_t(1 - k)];
+        if (other.full && other.drawn == e) apart = false;
+      }
+    }
+    t += 20;
+    m.run_to(t - 1);
+  }
+  expect_true("slots of the old bank emptied after swaps", emptied > 0);
+  expect_true("draw equal to an emptied slot met", held > 0);
+  expect_true("no fetch of the group of a slot emptied in its cycle", apart);
+  return 3;
+}
+
 int valiant_cases() {
   int n = lfsr_cases();
   n += coverage_case(3, 0);
@@ -971,6 +1010,7 @@ int valiant_cases() {
   n += coverage_case(512, 6);
   n += write_cases();
   n += slot_cases();
+  n += emptied_slot_case();
   return n;
 }
 
