@@ -1976,6 +1976,44 @@ among them) and top2-csr-same-cycle and top2-csr-channels, which drive the
 AXI4-Lite pins themselves. The other entries, coverage and the mutants were
 not run for this change.
 
+2.13 Seed sweep
+---------------
+
+The randomised TILE_DIM 2 tests were run with seeds outside the list to look
+for hangs, lost packets and credit leaks, on revision 8b69943 (before the
+registered request window), with ``dv/tb/run.sh 2 TEST SEED`` or the same
+arguments to the built model, at most two at a time. The 1,938 runs covered
+the random, credit, link edge, window, input and output link down, reset,
+bank swap, adaptive, hot-spot and Valiant draw tests, with seeds 2 to 25 for
+each and 2 to 75 for the fastest. No run hit the cycle watchdog, and no
+packet was lost or duplicated. The ten failing runs fell into the three
+cases listed in the following table, each of which repeated on a rerun.
+
+===================  ==============  ==================================================
+Test                 Seeds           Cause and fix
+===================  ==============  ==================================================
+top2-swap-twice      4, 10, 14       The order check compared new-bank and old-bank
+                                     packets of different input VCs of one input, but
+                                     the hold of the Interface Specification, section
+                                     5.4, is per input VC. The check now keeps input VCs
+                                     apart, and seeds 1 to 25 pass.
+top2-swap-down       22, 43          Short packets raised 17 or 18 events between two
+                                     log reads, so the 16-entry log (section 7.4) lost
+                                     entries, which the test did not allow. It now
+                                     checks log events plus lost entries against the
+                                     undelivered packets and CNT_DROPS, and seeds 1 to
+                                     75 pass, with seeds 2 and 55 through the loss.
+top2-draw-write,     10, 13, 18,     Section 5.7 did not say in which cycle an emptied
+top2-valiant-slot    20, and 18      Valiant slot stops holding its group, and the model
+                                     emptied it before the test of a fetch into the
+                                     other slot. Section 5.7 now states that the slot
+                                     holds its group for that test in the cycle in which
+                                     it is emptied, and the model follows it. Seeds 1
+                                     to 25 of both pass, with valiant-draw seeds 1 to 3,
+                                     adapt-valiant-pick seed 1 and the model self-test
+                                     with a new case of 200 bank swaps.
+===================  ==============  ==================================================
+
 3 Full-size runs
 ================
 
@@ -2577,20 +2615,19 @@ alone at 8.
 ======================
 
 One ``.ci/run`` of the list of section 2.2, in a fresh clone with an empty
-HOME on the development machine and on revision 86aba21, ended with 100
-passed and 0 failed, with no known failure, in 39 minutes of wall time. One
-to two layouts ran beside it, and the memory left on the machine fell under
-0.5 GB while its lint of mr_top at TILE_DIM 4 ran, which stopped no process.
-Coverage reached 98.8 % of lines and 99.0 % of branches, the mutant check
-gave 53 killed, 2 proved equivalent and 1 waived, and ``make formal`` passed
-its 14 lines. After it only documents changed.
-
-A later ``.ci/run`` on revision 4885ed1, with coverage taken from the test
-entries and with the truncation and Valiant draw tests, ended with 105
-passed and 0 failed in 37 minutes of wall time and 6,128 s of CPU time
-(section 2.4). Coverage reached 98.8 % of lines and 99.0 % of branches, the
-mutant check gave 55 killed, 2 proved equivalent and 1 waived, and
-``make formal`` passed its 14 lines.
+HOME on the 8-core development machine and on revision efaad53, ended with
+106 passed and 0 failed, with no known failure, in 16 minutes of wall time
+and 5,314 s of CPU time (4,836 s user and 478 s system, from
+``/usr/bin/time -v`` around the whole run), with 6.9 GB in its largest
+process. One layout ran beside it. Coverage reached 98.8 % of lines and
+99.1 % of branches with every cover point of the list hit, the mutant check
+gave 55 killed, 2 proved equivalent and 1 waived, and ``make formal``
+passed its 14 lines. After it the testbench fixes of section 2.13 and one
+sentence of the Interface Specification, section 5.7, were added, and the
+entries that they touch were run again as section 2.13 gives. An earlier
+run on revision 4885ed1, before the registered request window, ended with
+105 passed and 0 failed in 37 minutes and 6,128 s of CPU time beside other
+jobs (section 2.4).
 
 The runs listed below were made outside the list. The full-size runs used
 revision 00ddb46, whose RTL differs from this release in the intake of a
@@ -2599,8 +2636,9 @@ mr_rx and mr_tx and the advertisement cycle of mr_rx_credit (section 2.9),
 the split of the tile switch and of the request window into modules, which
 was proved equivalent (the Implementation document, sections 2.5 and 2.8),
 the signed headroom compare of mr_col_alloc, the metric row buses of
-mr_cong and the Valiant slot costing of mr_route (the Interface
-Specification, section 5.7). The TILE_DIM 2 perf tests of the README were
+mr_cong, the Valiant slot costing of mr_route (the Interface
+Specification, section 5.7) and the registered request window (the
+Microarchitecture document, section 3.1.6). The TILE_DIM 2 perf tests of the README were
 run on revision 96506db, with the slot costing.
 
 =======================================  ==================================  =========
