@@ -660,16 +660,18 @@ of the model build is capped at 12 GB of address space, and the precompiled
 headers and objects of a block are deleted once its library is made (8 GB on
 disk). Each run of the model is stopped after an hour.
 
-``make pnr-top`` passed as one command on revision 028da69, whose RTL is
-that of this release without the Valiant slot costing of mr_route (the
-Interface Specification, section 5.7). It has not been run on the RTL with
-the slot costing. The steps of that run are listed in the following table.
+``make pnr-top`` passed as one command on revision 8b69943, whose RTL is
+that of this release without the registered request window (the
+Microarchitecture document, section 3.1.6). It has not been run on the RTL
+with the registered window. The run shared the machine with a layout and
+several unit builds. The steps of that run are listed in the following
+table.
 
 =====================================  ==================================================
 Step                                   Result
 =====================================  ==================================================
-Synthesis                              1,496,403 cells, 32 min, largest process 4.3 GB
-Netlist model build                    30.7 min, largest process 2.6 GB
+Synthesis                              1,496,506 cells, 57 min, largest process 4.3 GB
+Netlist model build                    61 min, 4.2 GB in all, largest process 2.6 GB
 Reset, random start states 1 and 2     Both runs of top2-smoke passed, and the traces are
                                        equal in every one of 1,518 cycles
 Smoke                                  top2-smoke, seed 1, passed
@@ -692,6 +694,8 @@ Synthesis and gate test with the flop map          Passed: 1,467,019 cells, 27 m
 All three steps alone, revision 3098c57            Passed: synthesis 46 min, 4.2 GB. Gate test 334 s, 5.3 GB. Smoke build 54 min with ``BUILD_JOBS=1``, 2.1 GB,  Last pass of the four-state gate test of mr_top
                                                    top2-smoke in 1,538 cycles
 Hierarchical Verilator build of the whole netlist  9.7 GB (cells as modules) and 10.1 GB (cells as gates) after one minute                                        Stopped in its first pass
+One command, revision 028da69, before the slot     Passed: synthesis 1,496,403 cells, 32 min, 4.3 GB. Model built in 30.7 min, 2.6 GB. Traces equal over 1,518   Run again on 8b69943
+costing                                            cycles, top2-smoke passed
 One command, revision b38c045                      Synthesis 1,497,025 cells, 39 min, 4.3 GB. top2-smoke passed on the netlist in 1,526 cycles. The Icarus       Gate step replaced by the reset step in Verilator
                                                    compile of the gate test was stopped out of memory at 10.1 GB beside layouts and at 15.5 GB
                                                    alone

@@ -96,7 +96,7 @@ Implementation document, sections 2.5 to 2.10).
 | mr_ibuf_dispatch and the six window parts (entry, fit with mr_ibuf_room, ctrl, count, pick, send) | not laid out with the registered window | none | before it, ctrl and send failed setup at WC by 50.3 and 70.0 ps (the Implementation document, section 2.7.3) |
 | mr_cong, full size | no, the detailed router outgrew memory in four runs | 461.6 after global routing (hold 40.8) | runs on the mr_cong RTL of this release |
 | mr_tx netlist from X in Icarus | passed (scripts/pnr_gate.sh) | | layout of the Implementation document, section 2.5 |
-| mr_top netlist at TILE_DIM 2 (make pnr-top) | passed as one command: synthesis 1,496,403 cells in 32 min at 4.3 GB, model built in 30.7 min at 2.6 GB, equal traces from two random states over 1,518 cycles, top2-smoke passed | | 028da69, without the slot costing, not run on this RTL |
+| mr_top netlist at TILE_DIM 2 (make pnr-top) | passed as one command: synthesis 1,496,506 cells, equal traces from two random states over 1,518 cycles, top2-smoke passed | | 8b69943, before the registered window, not run on this RTL |
 
 ## Known issues
 
