@@ -2615,19 +2615,18 @@ alone at 8.
 ======================
 
 One ``.ci/run`` of the list of section 2.2, in a fresh clone with an empty
-HOME on the 8-core development machine and on revision efaad53, ended with
+HOME on the 8-core development machine and on revision 26ebedc, ended with
 106 passed and 0 failed, with no known failure, in 16 minutes of wall time
-and 5,314 s of CPU time (4,836 s user and 478 s system, from
+and 5,644 s of CPU time (5,144 s user and 500 s system, from
 ``/usr/bin/time -v`` around the whole run), with 6.9 GB in its largest
 process. One layout ran beside it. Coverage reached 98.8 % of lines and
 99.1 % of branches with every cover point of the list hit, the mutant check
 gave 55 killed, 2 proved equivalent and 1 waived, and ``make formal``
-passed its 14 lines. After it the testbench fixes of section 2.13 and one
-sentence of the Interface Specification, section 5.7, were added, and the
-entries that they touch were run again as section 2.13 gives. An earlier
-run on revision 4885ed1, before the registered request window, ended with
-105 passed and 0 failed in 37 minutes and 6,128 s of CPU time beside other
-jobs (section 2.4).
+passed its 14 lines. After it only documents changed. A run on revision
+efaad53, before the fixes of section 2.13, gave the same counts in 16
+minutes and 5,314 s, and a run on revision 4885ed1, before the registered
+request window, 105 passed and 0 failed in 37 minutes and 6,128 s beside
+other jobs (section 2.4).
 
 The runs listed below were made outside the list. The full-size runs used
 revision 00ddb46, whose RTL differs from this release in the intake of a

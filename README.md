@@ -121,8 +121,8 @@ Implementation document, sections 2.5 to 2.10).
 
 The EDA tools (Verilator, slang, Yosys, Verible, Icarus Verilog, SymbiYosys,
 eqy) must be on PATH. `.ci/run` installs the missing build tools from apt and
-runs `make ci`, which ends with `N passed, N failed`. A `.ci/run` on efaad53
-in a fresh clone passed all 106 entries in 16 minutes and 5,314 CPU seconds
+runs `make ci`, which ends with `N passed, N failed`. A `.ci/run` on 26ebedc
+in a fresh clone passed all 106 entries in 16 minutes and 5,644 CPU seconds
 on 8 cores (the Verification document, section 9).
 
 | Target | Runs | In CI |
