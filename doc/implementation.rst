@@ -717,7 +717,6 @@ mr_ibuf_window_fit    full  Not laid out since mr_ibuf_room moved into it (secti
 mr_ibuf_window_ctrl   full  Not laid out since the registered boundaries (section 2.7.3)
 mr_ibuf_window_count  full  Not laid out since the registered boundaries (section 2.7.3)
 mr_ibuf_window_pick   full  Not laid out since the registered boundaries (section 2.7.3)
-mr_ibuf_window_send   full  Not laid out since the registered boundaries (section 2.7.4)
 ====================  ====  ================================================================================
 
 2.7.1 mr_cong
@@ -1142,6 +1141,28 @@ section 2.5 were not laid out again on this RTL. With these runs, 21 of the
 26 units and parts of make pnr are routed clean on the RTL of this release,
 and make pnr fails on mr_cong and four parts of the request window (section
 2.7).
+
+2.11 Layouts of the registered request window
+---------------------------------------------
+
+The parts of the registered request window (the Microarchitecture document,
+section 3.1.6) and mr_ibuf_dispatch are laid out one at a time from revision
+efaad53, whose RTL and flow files are those of this release, beside the CI
+runs of this release. mr_ibuf_window_send, whose boundary now ends at
+choice_q, routed clean and is listed in the following table. ctrl, pick,
+entry, count, fit and mr_ibuf_dispatch had no result when this release was
+taken.
+
+===================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  =======
+Unit                 Size  Cells   Area (um2)  Util.   Unrouted  DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time    Memory
+===================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  =======
+mr_ibuf_window_send  full  17,380  1,777.1     41.4 %  0         0    2.7       61.7     861.1     130.0    40 min  7.3 GB
+===================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  =======
+
+Five units of section 2.10 (mr_vcsel, mr_adapt, mr_tx, mr_rx and mr_csr)
+were also laid out again on revision 96506db and gave the same slacks as
+that table. The run of mr_route was stopped by the out-of-memory killer in
+detailed routing beside other jobs.
 
 3 Testbench build
 =================

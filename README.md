@@ -83,17 +83,17 @@ TILE_DIM 2 (4 ports) or by parts, as given in the following table.
 | mr_ibuf | as mr_ibuf_dispatch, _free, _route, _store, _order and the window parts _window_entry, _fit (with mr_ibuf_room), _ctrl, _count, _send and _pick | TILE_DIM 8 |
 | mr_col | as mr_col_alloc, mr_col_load, mr_col_buf and mr_col_out | TILE_DIM 8 |
 
-make pnr does not pass. Its results, each with the revision of its run, are
-listed in the following table. The RTL and flow files of the units in the
-first four rows have not changed since the revision given (the
-Implementation document, sections 2.5 to 2.10).
+make pnr does not pass. Its results are listed in the following table. The
+RTL and flow files of the units in the first five rows have not changed
+since the revision given (the Implementation document, sections 2.5 to 2.11).
 
 | Unit or part | Routed clean at WC and BC | Worst setup slack at WC (ps) | Revision |
 |---|---|---|---|
 | mr_vcsel, mr_adapt, mr_tx, mr_ibuf_free, _route, _order, mr_col_load, mr_col_buf, mr_col_out, mr_tile_xbar | yes | 885.1, 344.6, 146.4, 1,204.6, 262.4, 579.0, 126.9, 312.4, 26.4, 192.0 | dbe78ef |
 | mr_rx, mr_route, mr_csr | yes | 263.7, 398.5, 617.8 | 1781acc, with the slot costing |
 | mr_ibuf_store, mr_tile_slots, mr_tile_rowbuf, mr_col_alloc | yes | 478.4, 394.5, 487.6, 25.8 | 53769cb |
-| mr_ibuf_dispatch and the six window parts (entry, fit with mr_ibuf_room, ctrl, count, pick, send) | not laid out with the registered window | none | before it, ctrl and send failed setup at WC by 50.3 and 70.0 ps (the Implementation document, section 2.7.3) |
+| mr_ibuf_window_send | yes | 2.7 | efaad53, with the registered window |
+| mr_ibuf_dispatch and five window parts (entry, fit with mr_ibuf_room, ctrl, count, pick) | not laid out with the registered window | none | before it, ctrl failed setup at WC by 50.3 ps (the Implementation document, section 2.7.3) |
 | mr_cong, full size | no, the detailed router outgrew memory in four runs | 461.6 after global routing (hold 40.8) | runs on the mr_cong RTL of this release |
 | mr_tx netlist from X in Icarus | passed (scripts/pnr_gate.sh) | | layout of the Implementation document, section 2.5 |
 | mr_top netlist at TILE_DIM 2 (make pnr-top) | passed as one command: synthesis 1,496,506 cells, equal traces from two random states over 1,518 cycles, top2-smoke passed | | 8b69943, before the registered window, not run on this RTL |
@@ -114,7 +114,7 @@ Implementation document, sections 2.5 to 2.10).
 | Order across a change of path beyond the core | Packets of a flow that arrive on different inputs after an upstream path change are not ordered, so software or the endpoints must let the old path drain (the Design Review, section 3, O4). |
 | Hierarchical block ports | Verilator 5.052 copies some unpacked array ports of a hierarchical block at a wrong offset, so mr_col_load stays flat (the Implementation document, section 3.2). |
 | Directed tests outside CI | top4-directed and top8-directed exceed their time targets, because the error log sets their pace (the Verification document, section 2.3). |
-| make pnr does not pass | mr_cong has no full-size result, and mr_ibuf_dispatch and the window parts have not been laid out since the registered window (the Implementation document, section 2.7). |
+| make pnr does not pass | mr_cong has no full-size result, and mr_ibuf_dispatch and five window parts have not been laid out since the registered window (the Implementation document, section 2.7). |
 | mr_top netlist reset from random states, not from X | The Icarus compile of the mr_top netlist did not fit in the memory of the machine, so only mr_tx is simulated from X (the Implementation document, section 2.3). |
 
 ## Build and test
