@@ -277,6 +277,12 @@ the amounts advertised and the pool checks use the same R and S. Until the
 advertisement every pool counts as full, because the sender holds no credits
 before it, and a flit that arrives then is dropped as a pool overflow.
 
+mr_rx also shows on mr_cfg_if whether its buffer holds flits (rx_buffered,
+the total count of mr_rx_credit above zero). mr_csr refuses a PORT_CREDIT
+write while it is set, so a pool never holds more flits than a new
+allocation, and the advertisement of every pool fits in the free slots of
+the buffer.
+
 2.7 Counters and error events (mr_cfg_if)
 -----------------------------------------
 

@@ -155,7 +155,9 @@ advertises the free space of every pool: R minus the flits of that VC's
 reserve still buffered, and S minus the shared flits still buffered. The sum
 of credits held by the neighbor, credits and flits in flight, flits buffered
 and credits not yet returned then equals R for every VC reserve and S for
-the shared pool. The first credits of the advertisement leave on out_cr in
+the shared pool. This holds because a PORT_CREDIT write is refused while the
+input buffer holds flits (section 7.3), so every flit still buffered at
+link-up was taken under the R and S in force. The first credits of the advertisement leave on out_cr in
 cycle U + 4, where U is the cycle in which link_up is first seen high, and
 a message follows in every cycle until every pool has been advertised. No
 message with credits leaves before U + 4. A message with count 0 (section 8)
@@ -807,7 +809,8 @@ Offset   Name             Acc   Reset     Fields
 0x00     PORT_CREDIT      RW    1800010   8:0 reserve R per VC, 25:16 shared
                                           pool S
 0x04     PORT_STATUS      RO    -         0 port up, 1 link_reset, 2 bank in
-                                          use by this input
+                                          use by this input, 3 input buffer
+                                          holds flits
 0x08     CNT_FLITS_IN     RC    0         Flits taken from the input link
 0x0C     CNT_PKTS_IN      RC    0         Heads taken from the input link
 0x10     CNT_FLITS_OUT    RC    0         Flits sent on the output link
@@ -843,11 +846,20 @@ moves (section 5.5), which has no fixed distance from the pins.
 
 PORT_STATUS bit 0 shows the port up in a read accepted in or after the cycle
 in which link_up is first seen high, and down in a read accepted in or after
-the cycle in which it is first seen low. A write to PORT_CREDIT gets SLVERR
-when R is below 9, when 8 R + S is above 512, or when the port is up in the
-cycle the write is accepted, as bit 0 of a read accepted in the same cycle
-shows it. A write that is taken is used from the port's next link-up, also
-when it is accepted in the cycle just before link_up is first seen high.
+the cycle in which it is first seen low. Bit 3 is 1 in a read accepted in a
+cycle in which the port's input buffer holds a flit. A flit taken on in_valid
+in cycle t and stored (section 6) is held from cycle t until it is read out
+of the buffer, which is before it appears on an output, and a packet
+dropped at the read side (UNROUTABLE, NO_LEVEL) is held until it is read out
+and dropped. While the port is down bit 3 can only fall.
+
+A write to PORT_CREDIT gets SLVERR when R is below 9, when 8 R + S is above
+512, when the port is up in the cycle the write is accepted, as bit 0 of a
+read accepted in the same cycle shows it, or when the input buffer holds
+flits in that cycle, as bit 3 of that read shows it. Software takes the port
+down and waits for bit 3 to fall before it changes R or S. A write that is
+taken is used from the port's next link-up, also when it is accepted in the
+cycle just before link_up is first seen high.
 
 7.4 Error log
 -------------
