@@ -131,7 +131,8 @@ output. The core changes only these parts of a packet:
 - nonminimal, inter_group and revised of the head are the routing state after
   this switch (section 5.5). A packet that this switch does not route
   nonminimally or revise leaves with them unchanged.
-- out_err is set on the tail of a packet that had an error (section 6).
+- out_err is set on the tail of a packet that had an error (section 6) and
+  is 0 on every other flit.
 - A packet that ended short leaves with fewer flits than its length gives.
 
 4 Link credit protocol
@@ -543,11 +544,13 @@ Unroutable                      Dropped at the input buffer read side,
 No higher rank                  Dropped at the read side, credits returned.
                                 Code NO_LEVEL.
 Flit with in_err                The packet leaves with out_err on its tail.
-                                Code LINK_ERR.
-Packet longer than its length   Flit length + 1 becomes the tail, with err.
-                                The flits after it, up to the link's tail,
-                                are dropped and their credits returned.
-                                Code LEN_LONG.
+                                Code LINK_ERR, one entry per packet, raised
+                                by its first flit with in_err.
+Packet longer than its length   Flit length + 1, which arrives without
+                                in_tail, raises the event and becomes the
+                                tail, with err. The flits after it, up to
+                                the link's tail, are dropped and their
+                                credits returned. Code LEN_LONG.
 Packet shorter than its length  The packet leaves short with err on its
                                 tail. Code LEN_SHORT.
 Head on a VC with an open       The open packet ends short with err, and the
@@ -556,9 +559,9 @@ Payload flit with no open       Dropped, credit returned. Code STRAY_FLIT.
 packet on its VC
 Pool overflow (a flit that      The flit is dropped and no credit is
 arrives while its pool's        returned. The packet ends with err. A head
-buffered flits plus credits     that overflows drops its whole packet.
-not yet returned equal the      Code POOL_OVF.
-pool's allocation, or while
+buffered flits plus credits     that overflows drops its whole packet with
+not yet returned equal the      one entry. In an accepted packet every flit
+pool's allocation, or while     that overflows adds one. Code POOL_OVF.
 the buffer is full)
 Input link down with a packet   The packet ends short with err, on a tail
 open                            chosen as below. Code TRUNC_DOWN.
@@ -769,8 +772,9 @@ Register         Effect of a write accepted in cycle A
 ===============  ============================================================
 RX_TIMEOUT       An open packet times out in the first cycle in which the
                  cycles since its last flit reach the value in force. A
-                 lower value can therefore end an open packet at once, and
-                 the count goes on while the value is 0.
+                 flit of the packet in that cycle keeps it open. A lower
+                 value can end an open packet at once, and the count goes
+                 on while the value is 0.
 REROUTE_TIMEOUT  A waiting request whose wait already reaches a lower value
                  is denied as if it had just reached it. A higher value lets
                  a request wait on.
