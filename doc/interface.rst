@@ -426,9 +426,10 @@ An input has at most four requests waiting for one output and output VC, so
 four packets that are never denied can keep a later packet of the same input
 for the same output and VC from requesting at all. A packet with an
 alternate that is held back in this way for REROUTE_TIMEOUT cycles in a row
-takes its alternate without a request, counted like a denial. This keeps the
-rule above that packets which are never denied never keep other packets
-from being denied.
+takes its alternate without a request, counted like a denial. A packet that
+finds the eight window places of its input VC held by packets that are never
+denied waits for a place, and is neither denied nor moved until one of them
+leaves.
 
 5.7 Valiant draws
 -----------------
@@ -441,8 +442,8 @@ Every input holds the same state in every cycle, so the inputs differ only
 in the cycles in which they take a draw. The state S(t) of cycle t
 is the seed stepped 16 (t - t0) times, where t0 is the cycle in which the
 LFSR holds the seed after an LFSR_SEED write (section 7.2). After a reset
-the LFSR holds 1 in the first cycle after rst_n rises and the seed in the
-second, which is t0. A seed of 0 loads as 1. The group drawn in cycle t is
+the LFSR holds 1 in cycle R (section 9) and the seed in R + 1, which is t0.
+A seed of 0 loads as 1. The group drawn in cycle t is
 
 ``J = (S(t - 2) * (GROUP_COUNT - 1)) >> 16``, then ``I = J + 1`` when
 ``J >= G``, otherwise ``I = J``.
@@ -468,12 +469,14 @@ and differs from the group that the other slot holds or is being fetched. An
 empty or stale slot goes before a costed one, and slot 0 before slot 1. A
 slot that is being fetched is not chosen again. The fetch reads the entry
 from the selected bank, and the slot holds the new group from the second
-cycle after the fetch and the old one until then. A slot whose bank is
-neither the bank of the input nor the selected bank is emptied, and it is
-empty from the next cycle. In the cycle in which it is emptied it still
-holds its group for the test of a fetch into the other slot, and a slot
-that needs a new group also keeps its group for that test. The two slots
-never hold the same group. Both slots are empty after reset.
+cycle after the fetch and the old one until then. A head that costs a slot
+after its fetch and before its new group is in place counts against the old
+group only. A slot whose bank is neither the bank of the input nor the
+selected bank is emptied, and it is empty from the next cycle. In the cycle
+in which it is emptied it still holds its group for the test of a fetch into
+the other slot, and a slot that needs a new group also keeps its group for
+that test. The two slots never hold the same group. Both slots are empty
+after reset.
 
 An input routes a head in the cycle after it takes the head on in_valid. It
 routes it one cycle later when a truncated tail (section 6) was added ahead
@@ -714,7 +717,7 @@ Offset   Name             Acc   Reset     Fields
 0x0054   ADAPT_HYST       RW    8         9:0 hysteresis of the minimal
                                           versus Valiant choice
 0x0058   LFSR_SEED        RW    1         15:0 seed, loaded into every input's
-                                          LFSR at reset and on every write
+                                          LFSR after reset and on every write
 0x005C   REROUTE_TIMEOUT  RW    40        15:0 cycles a request waits before
                                           it is denied, 0 turns denial off
 0x0060   METRIC_WEIGHT    RW    100       2:0 unsent, 6:4 waiting, 10:8
