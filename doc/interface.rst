@@ -797,7 +797,8 @@ SWITCH_ID        The draws of A + 2 and A + 3 are scaled by the old
                  old G and is tested against the old GROUP_COUNT.
 LFSR_SEED        Every input's LFSR holds the seed in cycle A + 3.
 CONG_CTRL 15:0   Each port compares the interval in force with the cycles
-                 since its last message, in every cycle.
+                 since its last message, in every cycle. A count-0 message
+                 that the old interval held back can leave from A + 3.
 METRIC_WEIGHT,   Section 8.
 CREDIT_REF,
 CONG_CTRL 16,
@@ -942,7 +943,10 @@ Every output o has an 8-bit congestion metric, computed from four terms held
 at the output:
 
 - U, the flits granted to o and not yet sent,
-- W, the flits of the requests shown to o's allocator and not granted,
+- W, for each VC and each tile of o's column, the flits of the first two
+  ungranted requests of the input whose request for o is oldest in that
+  tile, where input i belongs to the tile of row i / TILE_DIM (the
+  Microarchitecture document, sections 1, 2.4 and 8.1),
 - M, CREDIT_REF minus the credits that o holds in its eight reserves and its
   shared pool together, or 0 when they hold more,
 - F, the last congestion field received on in_cr of port o, 0 after reset
@@ -1090,9 +1094,9 @@ Every port idle, packets going nonminimal   at most 2 %   make perf-adaptive
 
 Zero-load latency counts from the cycle a head is on in_valid to the cycle it
 is on out_valid. The hot-spot wait of a packet counts from the cycle it
-becomes its input's oldest packet for the hot output (its predecessor from
-that input has left, or it arrived when none was waiting) to the cycle its
-head leaves.
+becomes its input's oldest packet for the hot output (the head of its
+predecessor from that input has left, or it arrived when none was waiting)
+to the cycle its head leaves.
 
 The hot-spot figure holds for GNT_CAP up to 54, its reset value, at which
 make perf-hotspot measures it. A higher cap lets more granted and unsent
@@ -1111,3 +1115,7 @@ the cycle in the fixed part of the bound, whose zero-load path is now 21
 cycles against the 28 allowed. top2-hotspot-late measured 79 cycles for
 the first packet of the late input, one more than before, against its
 bound of 100.
+
+The adaptive figure holds when the Valiant routes of the packets to the
+group behind the held port avoid that port, as in a dragonfly where a global
+port leads to one group.

@@ -57,7 +57,7 @@ not measured at full size (the Verification document, section 9).
 | Accepted throughput under uniform random traffic, 1 to 9 flits | at least 0.90 | 0.957 (0.964 injected) | make perf-uniform |
 | Hot spot 63 to 1, 9-flit packets, longest head wait | at most 640 cycles | 567 cycles (input 10, 2,223 packets, 63 still waiting at the end and none of them longer) | make perf-hotspot |
 | Same hot spot with the last input held back 5,000 cycles, longest head wait | at most 640 cycles | 618 cycles (first head of the late input, behind 68 heads), 569 cycles for the other inputs | make perf-hotspot-late |
-| Minimal global port held at zero credits, new packets to its groups nonminimal within 100 cycles | at least 80 % | 100.0 % (4,367 of 4,367) | make perf-adaptive |
+| Minimal global port held at zero credits, new packets to its group nonminimal within 100 cycles | at least 80 % | 100.0 % (4,367 of 4,367) | make perf-adaptive |
 | Every port idle, packets nonminimal | at most 2 % | 0.03 % (1 of 4,000) | make perf-adaptive |
 | Free list, tile arbiter and credit counter proofs | proved at small sizes | 8 of 8 proved unbounded, covers reached, on revision 86aba21, whose proved units this release leaves unchanged | make formal |
 
