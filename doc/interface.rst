@@ -131,7 +131,8 @@ output. The core changes only these parts of a packet:
 - nonminimal, inter_group and revised of the head are the routing state after
   this switch (section 5.5). A packet that this switch does not route
   nonminimally or revise leaves with them unchanged.
-- out_err is set on the tail of a packet that had an error (section 6).
+- out_err is set on the tail of a packet that had an error (section 6) and
+  is 0 on every other flit.
 - A packet that ended short leaves with fewer flits than its length gives.
 
 4 Link credit protocol
@@ -425,9 +426,10 @@ An input has at most four requests waiting for one output and output VC, so
 four packets that are never denied can keep a later packet of the same input
 for the same output and VC from requesting at all. A packet with an
 alternate that is held back in this way for REROUTE_TIMEOUT cycles in a row
-takes its alternate without a request, counted like a denial. This keeps the
-rule above that packets which are never denied never keep other packets
-from being denied.
+takes its alternate without a request, counted like a denial. A packet that
+finds the eight window places of its input VC held by packets that are never
+denied waits for a place, and is neither denied nor moved until one of them
+leaves.
 
 5.7 Valiant draws
 -----------------
@@ -440,8 +442,8 @@ Every input holds the same state in every cycle, so the inputs differ only
 in the cycles in which they take a draw. The state S(t) of cycle t
 is the seed stepped 16 (t - t0) times, where t0 is the cycle in which the
 LFSR holds the seed after an LFSR_SEED write (section 7.2). After a reset
-the LFSR holds 1 in the first cycle after rst_n rises and the seed in the
-second, which is t0. A seed of 0 loads as 1. The group drawn in cycle t is
+the LFSR holds 1 in cycle R (section 9) and the seed in R + 1, which is t0.
+A seed of 0 loads as 1. The group drawn in cycle t is
 
 ``J = (S(t - 2) * (GROUP_COUNT - 1)) >> 16``, then ``I = J + 1`` when
 ``J >= G``, otherwise ``I = J``.
@@ -467,12 +469,14 @@ and differs from the group that the other slot holds or is being fetched. An
 empty or stale slot goes before a costed one, and slot 0 before slot 1. A
 slot that is being fetched is not chosen again. The fetch reads the entry
 from the selected bank, and the slot holds the new group from the second
-cycle after the fetch and the old one until then. A slot whose bank is
-neither the bank of the input nor the selected bank is emptied, and it is
-empty from the next cycle. In the cycle in which it is emptied it still
-holds its group for the test of a fetch into the other slot, and a slot
-that needs a new group also keeps its group for that test. The two slots
-never hold the same group. Both slots are empty after reset.
+cycle after the fetch and the old one until then. A head that costs a slot
+after its fetch and before its new group is in place counts against the old
+group only. A slot whose bank is neither the bank of the input nor the
+selected bank is emptied, and it is empty from the next cycle. In the cycle
+in which it is emptied it still holds its group for the test of a fetch into
+the other slot, and a slot that needs a new group also keeps its group for
+that test. The two slots never hold the same group. Both slots are empty
+after reset.
 
 An input routes a head in the cycle after it takes the head on in_valid. It
 routes it one cycle later when a truncated tail (section 6) was added ahead
@@ -543,11 +547,13 @@ Unroutable                      Dropped at the input buffer read side,
 No higher rank                  Dropped at the read side, credits returned.
                                 Code NO_LEVEL.
 Flit with in_err                The packet leaves with out_err on its tail.
-                                Code LINK_ERR.
-Packet longer than its length   Flit length + 1 becomes the tail, with err.
-                                The flits after it, up to the link's tail,
-                                are dropped and their credits returned.
-                                Code LEN_LONG.
+                                Code LINK_ERR, one entry per packet, raised
+                                by its first flit with in_err.
+Packet longer than its length   Flit length + 1, which arrives without
+                                in_tail, raises the event and becomes the
+                                tail, with err. The flits after it, up to
+                                the link's tail, are dropped and their
+                                credits returned. Code LEN_LONG.
 Packet shorter than its length  The packet leaves short with err on its
                                 tail. Code LEN_SHORT.
 Head on a VC with an open       The open packet ends short with err, and the
@@ -556,9 +562,9 @@ Payload flit with no open       Dropped, credit returned. Code STRAY_FLIT.
 packet on its VC
 Pool overflow (a flit that      The flit is dropped and no credit is
 arrives while its pool's        returned. The packet ends with err. A head
-buffered flits plus credits     that overflows drops its whole packet.
-not yet returned equal the      Code POOL_OVF.
-pool's allocation, or while
+buffered flits plus credits     that overflows drops its whole packet with
+not yet returned equal the      one entry. In an accepted packet every flit
+pool's allocation, or while     that overflows adds one. Code POOL_OVF.
 the buffer is full)
 Input link down with a packet   The packet ends short with err, on a tail
 open                            chosen as below. Code TRUNC_DOWN.
@@ -711,7 +717,7 @@ Offset   Name             Acc   Reset     Fields
 0x0054   ADAPT_HYST       RW    8         9:0 hysteresis of the minimal
                                           versus Valiant choice
 0x0058   LFSR_SEED        RW    1         15:0 seed, loaded into every input's
-                                          LFSR at reset and on every write
+                                          LFSR after reset and on every write
 0x005C   REROUTE_TIMEOUT  RW    40        15:0 cycles a request waits before
                                           it is denied, 0 turns denial off
 0x0060   METRIC_WEIGHT    RW    100       2:0 unsent, 6:4 waiting, 10:8
@@ -769,8 +775,9 @@ Register         Effect of a write accepted in cycle A
 ===============  ============================================================
 RX_TIMEOUT       An open packet times out in the first cycle in which the
                  cycles since its last flit reach the value in force. A
-                 lower value can therefore end an open packet at once, and
-                 the count goes on while the value is 0.
+                 flit of the packet in that cycle keeps it open. A lower
+                 value can end an open packet at once, and the count goes
+                 on while the value is 0.
 REROUTE_TIMEOUT  A waiting request whose wait already reaches a lower value
                  is denied as if it had just reached it. A higher value lets
                  a request wait on.
@@ -790,7 +797,8 @@ SWITCH_ID        The draws of A + 2 and A + 3 are scaled by the old
                  old G and is tested against the old GROUP_COUNT.
 LFSR_SEED        Every input's LFSR holds the seed in cycle A + 3.
 CONG_CTRL 15:0   Each port compares the interval in force with the cycles
-                 since its last message, in every cycle.
+                 since its last message, in every cycle. A count-0 message
+                 that the old interval held back can leave from A + 3.
 METRIC_WEIGHT,   Section 8.
 CREDIT_REF,
 CONG_CTRL 16,
@@ -935,7 +943,10 @@ Every output o has an 8-bit congestion metric, computed from four terms held
 at the output:
 
 - U, the flits granted to o and not yet sent,
-- W, the flits of the requests shown to o's allocator and not granted,
+- W, for each VC and each tile of o's column, the flits of the first two
+  ungranted requests of the input whose request for o is oldest in that
+  tile, where input i belongs to the tile of row i / TILE_DIM (the
+  Microarchitecture document, sections 1, 2.4 and 8.1),
 - M, CREDIT_REF minus the credits that o holds in its eight reserves and its
   shared pool together, or 0 when they hold more,
 - F, the last congestion field received on in_cr of port o, 0 after reset
@@ -1083,9 +1094,9 @@ Every port idle, packets going nonminimal   at most 2 %   make perf-adaptive
 
 Zero-load latency counts from the cycle a head is on in_valid to the cycle it
 is on out_valid. The hot-spot wait of a packet counts from the cycle it
-becomes its input's oldest packet for the hot output (its predecessor from
-that input has left, or it arrived when none was waiting) to the cycle its
-head leaves.
+becomes its input's oldest packet for the hot output (the head of its
+predecessor from that input has left, or it arrived when none was waiting)
+to the cycle its head leaves.
 
 The hot-spot figure holds for GNT_CAP up to 54, its reset value, at which
 make perf-hotspot measures it. A higher cap lets more granted and unsent
@@ -1104,3 +1115,7 @@ the cycle in the fixed part of the bound, whose zero-load path is now 21
 cycles against the 28 allowed. top2-hotspot-late measured 79 cycles for
 the first packet of the late input, one more than before, against its
 bound of 100.
+
+The adaptive figure holds when the Valiant routes of the packets to the
+group behind the held port avoid that port, as in a dragonfly where a global
+port leads to one group.
