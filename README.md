@@ -109,7 +109,7 @@ since the revision given (the Implementation document, sections 2.5 to 2.11).
 | Order check skips moved packets | A move looks like a Valiant choice at the head, so the order of a pair is not checked when the older packet leaves Valiant more than REROUTE_TIMEOUT cycles after entering (the Verification document, section 2.6). |
 | Age arbiter wait bound is 2 (N - 1) grants, tile wait bounds proved at TILE_DIM 2 only | A requester served once can win a tie at the saturated age again, and the tile bounds are only simulated at 4 and 8 (the Microarchitecture document, sections 3.7, 10.1 and 10.3). |
 | One mutant waived | M24 would need the route pipeline and mr_ibuf in one proof (the Verification document, section 6). |
-| Unordered packets behind held ordered packets | Eight ordered packets held across a bank swap fill the window of their input VC, so later packets of that VC wait (the Design Review, section 3, O3). |
+| Later packets behind packets that are never denied | Ordered packets, or packets without an alternate, that wait for a starved output or are held across a bank swap can fill the eight window places of their input VC, so later packets of that VC are neither denied nor moved until one leaves (the Interface Specification, section 5.6, and the Design Review, section 3, O3). |
 | Ordered packets kept in order within one class and input VC only | Ordered requests and responses of one pair, and a flow that enters on two input VCs, are not ordered against each other (the Verification document, section 1.1). |
 | Order across a change of path beyond the core | Packets of a flow that arrive on different inputs after an upstream path change are not ordered, so software or the endpoints must let the old path drain (the Design Review, section 3, O4). |
 | Hierarchical block ports | Verilator 5.052 copies some unpacked array ports of a hierarchical block at a wrong offset, so mr_col_load stays flat (the Implementation document, section 3.2). |
