@@ -874,3 +874,117 @@ Verification document, section 4) and the fix of W9 still giving the timing
 before the change, and both were corrected. The single flow of 1-flit
 packets now reaches 0.5 of the link rate with no cycle to spare, as
 unit-ibuf measured.
+
+10 Review of the PORT_CREDIT refusal
+====================================
+
+The refusal of a PORT_CREDIT write while the input buffer holds flits, and
+PORT_STATUS bit 3 that shows the condition, were reviewed before their RTL was
+written, against the requirements and the plan alone. The plan is sections
+4.1, 4.2, 4.3, 6, 7.3 and 9 of the miri-rtr Interface Specification and
+section 2.6 of the miri-rtr Microarchitecture, with sections 2.1, 3.3, 7.2 and
+7.3 of the latter read for the slot release. No RTL or testbench was read. A
+write was worked through accepted in the cycle in which link_up is first seen
+low, in the cycle before it is first seen high and in that cycle, in the cycle
+in which the last flit leaves the buffer, with truncated packets still
+buffered, with packets dropped at the read side, with the output of a buffered
+packet down or at zero credits, across a reset in mid-operation, together with
+a read of the same port and as the second of two writes. In every case a write
+is taken only while the port is down and every pool is empty, and no flit is
+stored before the advertisement of cycle U + 1 uses the new R and S, so no
+accepted write breaks the sum of section 4.1. The faults that could be shown
+with a concrete case are listed in the following table, in which T is the
+cycle in which link_up is first seen low and U the cycle in which it is first
+seen high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - An input holds nothing else when the head of a 9-flit packet of VC 0
+       is taken in cycle 100. The packet is granted at once and its head is
+       offered on out_valid at about cycle 120, while the rest of the packet
+       is late on the link. Section 7.3 holds a flit only until it is read
+       out, which is before it appears on an output, so a read accepted from
+       cycle 120 on shows bit 3 at 0. In the plan the read engine waits on
+       the head's slot for its link word (Microarchitecture, section 7.3),
+       and that word is written into the slot only by the next flit of the
+       packet or by its truncation (section 7.2). The slot cannot be
+       released before then, so rx_buffered and bit 3 stay at 1 for up to
+       RX_TIMEOUT cycles (400 at reset). When link_up falls instead in cycle
+       130, the truncation is carried out in 131, and a PORT_CREDIT write of
+       R 9 and S 440 accepted in 130 gets SLVERR where section 7.3 gives
+       OKAY.
+     - major
+     - Section 7.3 holds a stored flit until its slot is released, which for
+       the last stored flit of an open packet comes only after the next
+       flit of the packet or its truncation, and the clause on the output
+       is dropped. Counting the flit out at read-out, as the present text
+       reads, would let a write be taken while the slot is still held.
+     -
+   * - D2
+     - Input 2 is down from cycle T and holds only one 9-flit packet, which
+       is UNROUTABLE, or which is granted to an output that goes down before
+       its head is offered and is then discarded (EPOCH_DISCARD). Software
+       reads PORT_STATUS and writes PORT_CREDIT in turn. Bit 3 falls when
+       the packet is read out, sections 6 and 7.4 give the drop no fixed
+       distance from the pins, and the discarded packet never appears on
+       out_valid. No sentence bounds the fall or says that the outcome is
+       free before it, so a testbench can expect neither SLVERR nor OKAY for
+       any write after T, nor bound the wait that section 7.3 asks of
+       software. For a packet that leaves whole the only bound is its first
+       offer on out_valid, and D1 moves even that.
+     - major
+     - Section 7.3 gives, for each way a stored flit leaves (sent, followed
+       by an added tail, dropped at the read side, discarded at a down
+       output), a cycle counted from an event that a testbench sees, from
+       which bit 3 reads 0. It states that bit 3 and the outcome of the
+       write are free between the intake of the flit and that cycle.
+     -
+   * - D3
+     - Software has the link layer take port 3 down to change R. Port 3
+       holds a packet for an output at zero credits, which under the hot
+       spot of section 11 can last up to 640 cycles. The link layer
+       retrains without a request from the core (section 4.3) and raises
+       link_up 200 cycles later, while bit 3 is still 1. Every PORT_CREDIT
+       write until then is refused for the flits and every later one for
+       the port being up, and the neighbor refills the buffer from the old
+       advertisement. The core cannot keep the port down, because
+       link_reset rises only with a core reset, and the plan asks nothing
+       of the link layer, so the procedure of section 7.3 can repeat
+       without end.
+     - major
+     - Give software a per-port control that holds link_reset high and the
+       port down until it is cleared, with its cycle alignment, or state in
+       sections 4.3 and 7.3 that link_up must be held low from the request
+       until the write is answered OKAY. Section 7.3 also states that the
+       wait for bit 3 ends only when the buffered packets get their output
+       credits or are dropped, so the core sets no bound on it.
+     -
+   * - D4
+     - link_up is low from T to U - 1, and a flit of the VC 0 reserve is
+       released in cycle U + 1, in which the advertisement is computed (for
+       example the slot of D1, released after the truncation of T + 1 when U
+       is T + 2). Section 4.1 advertises R minus the flits still buffered and
+       returns a credit for every flit that leaves the buffer, and neither
+       document says whether the flit of U + 1 still counts as buffered. If
+       the advertisement takes the count after that release and the release
+       also returns its credit, the neighbor holds R + 1 credits for VC 0 and
+       its last legal flit is dropped as POOL_OVF. The same question stands
+       for credits not yet returned when link_up falls and for flits that
+       leave while the port is down, of which section 4.3 only says that no
+       credit is returned while it is down.
+     - minor
+     - Section 2.6 of the Microarchitecture states that the advertisement
+       replaces every credit not yet returned and is taken from the
+       buffered counts before the releases of U + 1, whose credits are then
+       returned as usual. Section 4.1 states that credits owed when link_up
+       falls are not returned, because the advertisement includes their
+       slots.
+     -
