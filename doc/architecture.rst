@@ -281,7 +281,10 @@ mr_rx also shows on mr_cfg_if whether its buffer holds flits (rx_buffered,
 the total count of mr_rx_credit above zero). mr_csr refuses a PORT_CREDIT
 write while it is set, so a pool never holds more flits than a new
 allocation, and the advertisement of every pool fits in the free slots of
-the buffer.
+the buffer. The advertisement takes the occupancy after the releases of its
+own cycle and replaces every pending credit, and pending credits are cleared
+while the port is down, so a slot released while the port is down or in the
+advertisement cycle returns no credit of its own.
 
 2.7 Counters and error events (mr_cfg_if)
 -----------------------------------------

@@ -147,20 +147,27 @@ S from the port's PORT_CREDIT register (defaults R = 16, S = 384, and
 8 R + S never above 512). A flit is charged to its VC's reserve when in_pool
 is 0 and to the shared pool when in_pool is 1.
 
-The core returns one credit to the pool a flit was charged to when the flit
-leaves the input buffer, and for every flit that it drops at intake except for
+The core returns one credit to the pool a flit was charged to when the slot
+of the flit in the input buffer is released, and for every flit that it drops at intake except for
 pool overflows. Credits go out on out_cr as messages of 1 to 15 credits for
 one (VC, pool). A message with count 0 carries only the congestion field
-(section 8). When an input's link comes up (section 4.3) the core
-advertises the free space of every pool: R minus the flits of that VC's
-reserve still buffered, and S minus the shared flits still buffered. The sum
-of credits held by the neighbor, credits and flits in flight, flits buffered
-and credits not yet returned then equals R for every VC reserve and S for
-the shared pool. This holds because a PORT_CREDIT write is refused while the
-input buffer holds flits (section 7.3), so every flit still buffered at
-link-up was taken under the R and S in force. The first credits of the advertisement leave on out_cr in
-cycle U + 4, where U is the cycle in which link_up is first seen high, and
-a message follows in every cycle until every pool has been advertised. No
+(section 8).
+
+When an input's link comes up (section 4.3) the core advertises the free
+space of every pool: R minus the flits of that VC's reserve still buffered,
+and S minus the shared flits still buffered. U is the cycle in which link_up
+is first seen high. The advertisement counts the flits still buffered after
+the releases of cycle U + 1 and replaces every credit not yet returned, so a
+flit whose slot is released while the port is down or in U + 1 returns no
+credit of its own, and credits not yet sent when link_up falls are never
+sent. The sum of credits held by the neighbor, credits and flits in flight,
+flits buffered and credits not yet returned then equals R for every VC
+reserve and S for the shared pool. This holds because a PORT_CREDIT write is
+refused while the input buffer holds flits (section 7.3), so every flit
+still buffered at link-up was taken under the R and S in force.
+
+The first credits of the advertisement leave on out_cr in cycle U + 4, and a
+message follows in every cycle until every pool has been advertised. No
 message with credits leaves before U + 4. A message with count 0 (section 8)
 can leave ahead of the advertisement in cycle U + 2 or U + 3 when the
 congestion field is not 0. It never takes a cycle of the advertisement,
@@ -856,18 +863,26 @@ PORT_STATUS bit 0 shows the port up in a read accepted in or after the cycle
 in which link_up is first seen high, and down in a read accepted in or after
 the cycle in which it is first seen low. Bit 3 is 1 in a read accepted in a
 cycle in which the port's input buffer holds a flit. A flit taken on in_valid
-in cycle t and stored (section 6) is held from cycle t until it is read out
-of the buffer, which is before it appears on an output, and a packet
-dropped at the read side (UNROUTABLE, NO_LEVEL) is held until it is read out
-and dropped. While the port is down bit 3 can only fall.
+in cycle t and stored (section 6) is held from cycle t until its slot is
+released, when its credit is returned (section 4.1). The slot of the last
+stored flit of an open packet is released only after the next flit of that
+packet or its truncation. The cycle of a release has no fixed distance from
+the pins, so bit 3 is given by these bounds alone. It is 1 in a read accepted
+in a cycle in which the input stores a flit, and 0 in a read accepted once
+every packet that the input stored has left on an output with its tail or
+has been dropped or discarded and counted (sections 6 and 7.4). While the
+port is down bit 3 can only fall.
 
 A write to PORT_CREDIT gets SLVERR when R is below 9, when 8 R + S is above
 512, when the port is up in the cycle the write is accepted, as bit 0 of a
 read accepted in the same cycle shows it, or when the input buffer holds
-flits in that cycle, as bit 3 of that read shows it. Software takes the port
-down and waits for bit 3 to fall before it changes R or S. A write that is
-taken is used from the port's next link-up, also when it is accepted in the
-cycle just before link_up is first seen high.
+flits in that cycle, as bit 3 of that read shows it. A write that is taken
+is used from the port's next link-up, also when it is accepted in the cycle
+just before link_up is first seen high. To change R or S, software has the
+link layer take the port down and keep link_up low, waits for bit 3 to
+fall and then writes PORT_CREDIT. The core has no control that holds a link
+down (section 4.3), and it sets no bound on the wait, which ends when the
+buffered packets get credits on their outputs or are dropped.
 
 7.4 Error log
 -------------
