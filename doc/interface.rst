@@ -202,9 +202,10 @@ cycle in which link_up[p] is seen high. While a port is down its input takes
 no flits, its credit counters are zero and it returns no credits. Flits and
 credits that arrive while the port is down are ignored. A credit message
 that arrives in the cycle in which link_up is first seen high counts.
-Because out_cr is driven from a register, a credit message can still leave
-in the cycle in which link_up is first seen low, and the link layer drops
-it.
+Because out_cr is driven from a register, a credit message that falls due
+in the cycle in which link_up is first seen low still leaves in that cycle,
+and the link layer drops it. No message leaves in a later cycle while the
+port is down.
 
 When a port comes up its input advertises credits as in section 4.1, and its
 output starts from zero counters and waits for the neighbor's advertisement.
