@@ -94,6 +94,8 @@ void test_trunc_eight(Harness& h);
 void test_trunc_granted(Harness& h);
 void test_valiant_slot(Harness& h);
 void test_draw_write(Harness& h);
+void test_reset_one(Harness& h);
+void test_cong_down(Harness& h);
 
 namespace {
 
@@ -188,6 +190,8 @@ const Entry kTests[] = {
     {"trunc-granted", test_trunc_granted},
     {"valiant-slot", test_valiant_slot},
     {"draw-write", test_draw_write},
+    {"reset-one", test_reset_one},
+    {"cong-down", test_cong_down},
 };
 
 }  // namespace
