@@ -142,6 +142,7 @@ void test_reset_one(Harness& h) {
 // first seen low in L + k for k from 15 to 23, and port 0 must then send
 // the second field in L + 20 only when k is 20 or more. The port is retrained
 // between the steps and its first message after link-up must carry the field.
+namespace {
 struct CreditMsg {
   uint64_t cycle;
   int vc;
@@ -149,6 +150,7 @@ struct CreditMsg {
   int count;
   int field;
 };
+}  // namespace
 
 void test_cong_down(Harness& h) {
   config_switch(h, kAllEndpoints);
