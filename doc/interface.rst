@@ -577,8 +577,10 @@ the buffer is full)
 Input link down with a packet   The packet ends short with err, on a tail
 open                            chosen as below. Code TRUNC_DOWN.
 Mid-packet timeout (RX_TIMEOUT  As for link down. Later flits of that packet
-cycles with no flit of an open  are strays. Code TRUNC_TIMEOUT.
-packet)
+cycles with no flit of an open  are strays. A packet that has timed out is
+packet)                         no longer open, also while its truncation is
+                                pending, so a head on its VC adds no
+                                LEN_SHORT. Code TRUNC_TIMEOUT.
 Output link down                Every packet granted to the output whose
                                 tail has not been sent is discarded, or the
                                 rest of it when it has started, and releases
@@ -783,7 +785,8 @@ Register         Effect of a write accepted in cycle A
 ===============  ============================================================
 RX_TIMEOUT       An open packet times out in the first cycle in which the
                  cycles since its last flit reach the value in force. A
-                 flit of the packet in that cycle keeps it open. A lower
+                 flit on the packet's VC in that cycle keeps it open, and
+                 a head then ends it with LEN_SHORT (section 6). A lower
                  value can end an open packet at once, and the count goes
                  on while the value is 0.
 REROUTE_TIMEOUT  A waiting request whose wait already reaches a lower value
