@@ -57,6 +57,9 @@ constexpr uint16_t kCntErrors     = MR_PREG_CNT_ERRORS;
 constexpr uint16_t kCntNonmin     = MR_PREG_CNT_NONMIN;
 constexpr uint16_t kCntRevised    = MR_PREG_CNT_REVISED;
 
+constexpr uint32_t kStatusUp       = MR_PORT_STATUS_UP_MASK;
+constexpr uint32_t kStatusBuffered = MR_PORT_STATUS_BUFFERED_MASK;
+
 constexpr uint16_t port_reg(int port, uint16_t off) { return uint16_t(MR_PORT_REG(port, off)); }
 
 constexpr uint32_t tbl_addr(int table, int index, int bank) {

@@ -22,5 +22,6 @@ dv/tb/test_reset.cpp
 dv/tb/test_csr.cpp
 dv/tb/test_ops.cpp
 dv/tb/test_trunc.cpp
+dv/tb/test_repair.cpp
 dv/tb/tests.cpp
 dv/tb/main.cpp

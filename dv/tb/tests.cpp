@@ -94,6 +94,7 @@ void test_trunc_eight(Harness& h);
 void test_trunc_granted(Harness& h);
 void test_valiant_slot(Harness& h);
 void test_draw_write(Harness& h);
+void test_credit_buffered(Harness& h);
 
 namespace {
 
@@ -188,6 +189,7 @@ const Entry kTests[] = {
     {"trunc-granted", test_trunc_granted},
     {"valiant-slot", test_valiant_slot},
     {"draw-write", test_draw_write},
+    {"credit-buffered", test_credit_buffered},
 };
 
 }  // namespace
