@@ -30,6 +30,20 @@ class PromptAxi {
   int order_;
 };
 
+static std::shared_ptr<AxiOp> read_at(Harness& h, uint16_t addr, uint64_t at) {
+  if (h.cycle > at)
+    error("testbench: read of 0x%04x planned for @%llu, already @%llu", addr,
+          (unsigned long long)at, (unsigned long long)h.cycle);
+  while (h.cycle < at) h.step();
+  PromptAxi prompt(h);
+  auto op = h.axi.read(addr);
+  h.run_until([&] { return op->done; }, 200, "the read");
+  if (!op->addr_ok || op->accepted != at)
+    error("testbench: read of 0x%04x raised @%llu taken @%llu", addr, (unsigned long long)at,
+          (unsigned long long)op->accepted);
+  return op;
+}
+
 // PORT_CREDIT write and PORT_STATUS read of one port, raised together
 struct CreditStatus {
   std::shared_ptr<AxiOp> write;
@@ -360,6 +374,155 @@ void test_credit_buffered(Harness& h) {
   TrafficOpts o;
   o.packets_per_port = 150;
   random_traffic(h, o);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Mid-packet timeout of a head held by intake
+// ----------------------------------------------------------------------------
+// On one VC of input 1, the head of packet X (length 3, no tail) comes
+// `lead` cycles before the head of P (length 1) in cycle c, and the second
+// flit of P comes in c + gap. With lead 1 the head of P ends X (LEN_SHORT),
+// and with lead RX_TIMEOUT + 1 it meets the pending timeout of X. Either way
+// intake holds it for one cycle. P must time out RX_TIMEOUT cycles after c,
+// counted from the pins, and its second flit is a stray. The output VC of
+// both packets gets its credits in c + 20, so each leaves as its head alone,
+// with err. CNT_ERRORS is read RX_TIMEOUT + 5 cycles after c, before the
+// timeout of P shows, and one cycle later, when it and the stray must show.
+struct HeldCase {
+  int timeout;
+  int lead;
+  int gap;
+  int x_code;
+  bool p_cut;
+  const char* what;
+};
+
+const HeldCase kHeldCases[] = {
+    {1, 1, 2, kLenShort, true, "head ends open packet"},
+    {1, 2, 2, kTruncTimeout, true, "head meets pending timeout"},
+    {2, 1, 3, kLenShort, true, "head ends open packet"},
+    {2, 3, 3, kTruncTimeout, true, "head meets pending timeout"},
+    {1, 1, 1, kLenShort, false, "second flit next cycle"},
+};
+
+static void cut_to_head(Expect& e, int code) {
+  e.body.resize(1);
+  e.body[0].tail = true;
+  e.body[0].err = true;
+  e.flex = false;
+  e.events = {{code, e.in_port, e.in_vc}};
+}
+
+void test_timeout_held(Harness& h) {
+  config_switch(h, {kEndpoint, kLocal});
+  set_neighbor_delays(h);
+  const int in = 1;
+  const int out = 0;
+  const uint16_t errors_reg = reg::port_reg(in, reg::kCntErrors);
+  h.start();
+  Sender& src = h.tx[in];
+
+  std::vector<uint64_t> flit_cycles;
+  uint64_t flits_seen = src.flits_sent;
+  h.hooks.push_back([&] {
+    if (src.flits_sent != flits_seen) flit_cycles.push_back(h.cycle);
+    flits_seen = src.flits_sent;
+  });
+
+  for (const HeldCase& hc : kHeldCases) {
+    for (int late = 0; late < 2; ++late) {
+      int vc = h.rng.range(0, kNumVcs - 1);
+      hold_output(h, out);
+      h.write_ok(reg::kRxTimeout, uint32_t(hc.timeout));
+      uint32_t base = h.read_ok(errors_reg);
+      size_t log_base = h.log.size();
+
+      // stimulus
+      uint64_t t0 = h.cycle + 20;
+      uint64_t c = t0 + uint64_t(hc.lead);
+      TxPacket x = eject_on(h, in, out, vc, 3);
+      x.flits.resize(1);
+      x.open_end = hc.x_code;
+      x.custom = [code = hc.x_code](Expect& e, int) { cut_to_head(e, code); };
+      TxPacket p = eject_on(h, in, out, vc, 1);
+      p.pause_at = 0;
+      p.pause_len = hc.gap - 1;
+      if (hc.p_cut) {
+        p.custom = [](Expect& e, int) { cut_to_head(e, kTruncTimeout); };
+        h.sb.expect_event(kStrayFlit, in, vc);
+      }
+      uint32_t x_id = x.id;
+      uint32_t p_id = p.id;
+      src.hold = [&, x_id, p_id, t0, c](const TxPacket& k) {
+        return (k.id == x_id && h.cycle < t0) || (k.id == p_id && h.cycle < c);
+      };
+      flit_cycles.clear();
+      h.send(in, std::move(x));
+      h.send(in, std::move(p));
+
+      // CNT_ERRORS before and at the timeout of P
+      uint64_t at = c + uint64_t(hc.timeout) + 5 + uint64_t(late);
+      auto op = read_at(h, errors_reg, at);
+      uint32_t want = base + 1 + (late && hc.p_cut ? 2 : 0);
+      if (op->rdata != want)
+        error("%s, RX_TIMEOUT %d, vc %d: CNT_ERRORS %u in a read taken @c+%llu, expected %u "
+              "(interface sections 7.3 and 7.4)",
+              hc.what, hc.timeout, vc, op->rdata, (unsigned long long)(at - c), want);
+
+      // credits no earlier than c + 20
+      while (h.cycle < c + 20) h.step();
+      h.rx[out].advertise = true;
+      h.rx[out].advertise_now();
+      h.drain();
+      h.read_log();
+      src.hold = nullptr;
+
+      // stimulus as planned
+      std::vector<uint64_t> plan = {t0, c, c + uint64_t(hc.gap)};
+      if (flit_cycles != plan) {
+        std::string got;
+        for (uint64_t t : flit_cycles) got += " @" + std::to_string(t);
+        error("testbench: flits of input %d at%s, planned @%llu @%llu @%llu", in, got.c_str(),
+              (unsigned long long)plan[0], (unsigned long long)plan[1],
+              (unsigned long long)plan[2]);
+      }
+
+      // log entries of this case
+      std::vector<int> codes = {hc.x_code};
+      if (hc.p_cut) {
+        codes.push_back(kTruncTimeout);
+        codes.push_back(kStrayFlit);
+      }
+      std::vector<int> seen;
+      bool elsewhere = false;
+      for (size_t i = log_base; i < h.log.size(); ++i) {
+        const reg::LogEntry& e = h.log[i];
+        seen.push_back(e.code);
+        if (e.port != in || e.vc != vc) elsewhere = true;
+      }
+      std::sort(codes.begin(), codes.end());
+      std::sort(seen.begin(), seen.end());
+      if (seen != codes || elsewhere) {
+        std::string got, wanted;
+        for (size_t i = log_base; i < h.log.size(); ++i)
+          got += std::string(" ") + ev_name(h.log[i].code) + "/" +
+                 std::to_string(h.log[i].port) + "/" + std::to_string(h.log[i].vc);
+        for (int code : codes) wanted += std::string(" ") + ev_name(code);
+        error("%s, RX_TIMEOUT %d, vc %d: log holds%s, expected%s of port %d vc %d "
+              "(interface sections 6 and 7.4)",
+              hc.what, hc.timeout, vc, got.empty() ? " nothing" : got.c_str(), wanted.c_str(),
+              in, vc);
+      }
+      uint32_t errors = h.read_ok(errors_reg) - base;
+      if (errors != uint32_t(codes.size()))
+        error("%s, RX_TIMEOUT %d: CNT_ERRORS rose by %u, expected %zu", hc.what, hc.timeout,
+              errors, codes.size());
+      info("%s, RX_TIMEOUT %d, vc %d, read at c+%llu: %zu events", hc.what, hc.timeout, vc,
+           (unsigned long long)(at - c), seen.size());
+    }
+  }
+  h.write_ok(reg::kRxTimeout, MR_RST_RX_TIMEOUT);
   h.finish();
 }
 

@@ -95,6 +95,7 @@ void test_trunc_granted(Harness& h);
 void test_valiant_slot(Harness& h);
 void test_draw_write(Harness& h);
 void test_credit_buffered(Harness& h);
+void test_timeout_held(Harness& h);
 
 namespace {
 
@@ -190,6 +191,7 @@ const Entry kTests[] = {
     {"valiant-slot", test_valiant_slot},
     {"draw-write", test_draw_write},
     {"credit-buffered", test_credit_buffered},
+    {"timeout-held", test_timeout_held},
 };
 
 }  // namespace
