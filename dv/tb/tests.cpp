@@ -96,6 +96,8 @@ void test_valiant_slot(Harness& h);
 void test_draw_write(Harness& h);
 void test_reset_one(Harness& h);
 void test_cong_down(Harness& h);
+void test_credit_buffered(Harness& h);
+void test_timeout_held(Harness& h);
 
 namespace {
 
@@ -192,6 +194,8 @@ const Entry kTests[] = {
     {"draw-write", test_draw_write},
     {"reset-one", test_reset_one},
     {"cong-down", test_cong_down},
+    {"credit-buffered", test_credit_buffered},
+    {"timeout-held", test_timeout_held},
 };
 
 }  // namespace

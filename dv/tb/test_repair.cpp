@@ -1,0 +1,529 @@
+// ============================================================================
+// test_repair.cpp : PORT_CREDIT with flits buffered, timeout after a held head
+// ============================================================================
+#include <algorithm>
+#include <array>
+#include <memory>
+#include <string>
+
+#include "test_lib.h"
+
+namespace tb {
+
+// ----------------------------------------------------------------------------
+// Accesses taken in the cycle they are raised
+// ----------------------------------------------------------------------------
+class PromptAxi {
+ public:
+  explicit PromptAxi(Harness& h) : h_(h), delay_(h.axi.delay), order_(h.axi.order) {
+    h_.axi.delay = 0.0;
+    h_.axi.order = 0;
+  }
+  ~PromptAxi() {
+    h_.axi.delay = delay_;
+    h_.axi.order = order_;
+  }
+
+ private:
+  Harness& h_;
+  double delay_;
+  int order_;
+};
+
+static std::shared_ptr<AxiOp> read_at(Harness& h, uint16_t addr, uint64_t at) {
+  if (h.cycle > at)
+    error("testbench: read of 0x%04x planned for @%llu, already @%llu", addr,
+          (unsigned long long)at, (unsigned long long)h.cycle);
+  while (h.cycle < at) h.step();
+  PromptAxi prompt(h);
+  auto op = h.axi.read(addr);
+  h.run_until([&] { return op->done; }, 200, "the read");
+  if (!op->addr_ok || op->accepted != at)
+    error("testbench: read of 0x%04x raised @%llu taken @%llu", addr, (unsigned long long)at,
+          (unsigned long long)op->accepted);
+  return op;
+}
+
+// PORT_CREDIT write and PORT_STATUS read of one port, raised together
+struct CreditStatus {
+  std::shared_ptr<AxiOp> write;
+  std::shared_ptr<AxiOp> read;
+
+  bool together() const { return write->accepted == read->accepted; }
+  bool buffered() const { return (read->rdata & reg::kStatusBuffered) != 0; }
+  bool up() const { return (read->rdata & reg::kStatusUp) != 0; }
+};
+
+static CreditStatus credit_with_status(Harness& h, int port, uint32_t value) {
+  PromptAxi prompt(h);
+  CreditStatus x;
+  x.write = h.axi.write(reg::port_reg(port, reg::kPortCredit), value);
+  x.read = h.axi.read(reg::port_reg(port, reg::kPortStatus));
+  h.run_until([&] { return x.write->done && x.read->done; }, 200,
+              "PORT_CREDIT write beside a PORT_STATUS read");
+  if (x.read->resp != reg::kOkay)
+    error("port %d PORT_STATUS read answered %d", port, x.read->resp);
+  return x;
+}
+
+// A refusal follows from bit 0 or bit 3 of a read taken in the same cycle.
+static bool agrees(const CreditStatus& x) {
+  bool refused = x.write->resp == reg::kSlverr;
+  return refused == (x.up() || x.buffered());
+}
+
+// ----------------------------------------------------------------------------
+// Traffic of one input toward one endpoint output
+// ----------------------------------------------------------------------------
+static TxPacket eject_on(Harness& h, int in, int out, int vc, int length) {
+  TxPacket p = eject_packet(h, in, out, vc >> 2, length);
+  p.vc = vc;
+  return p;
+}
+
+// Output held at zero credits: its link retrains and its neighbor keeps
+// back the advertisement until advertise_now.
+static void hold_output(Harness& h, int out) {
+  h.rx[out].advertise = false;
+  h.link[out].down_until = h.cycle + 10;
+  h.run_until([&] { return !h.link[out].core_up; }, 100, "the output down");
+  h.run_until([&] { return h.link[out].core_up; }, 200, "the output up");
+  h.wait_links_up();
+}
+
+// Fills every slot of the input: each reserve with packets of up to 8 flits,
+// then the shared pool with 8-flit packets spread over the VCs. The sender
+// charges a reserve while it holds enough credits, so the split is exact.
+static int fill_input(Harness& h, int in, int out, int reserve, int shared) {
+  Sender& s = h.tx[in];
+  if (!s.credits_home()) error("in %d: credits not home before the fill", in);
+  uint64_t before = s.flits_sent;
+  uint64_t taken = h.rx[out].flits_received;
+  int flits = 0;
+  for (int v = 0; v < kNumVcs; ++v)
+    for (int left = reserve; left > 0;) {
+      int n = std::min(8, left);
+      h.send(in, eject_on(h, in, out, v, n - 1));
+      left -= n;
+      flits += n;
+    }
+  int k = 0;
+  for (int left = shared; left > 0; ++k) {
+    int n = std::min(8, left);
+    h.send(in, eject_on(h, in, out, k % kNumVcs, n - 1));
+    left -= n;
+    flits += n;
+  }
+  h.run_until([&] { return s.idle(); }, 4000, "the fill sent");
+  h.run(100);
+
+  int left = s.credit_shared();
+  for (int v = 0; v < kNumVcs; ++v) left += s.credit(v);
+  if (s.flits_sent - before != uint64_t(kIbufFlits) || left != 0)
+    error("fill of in %d: %llu flits sent with %d credits left, expected %d and none", in,
+          (unsigned long long)(s.flits_sent - before), left, kIbufFlits);
+  if (h.rx[out].flits_received != taken) error("fill: out %d took flits with no credits", out);
+  info("in %d holds %d flits, R %d and S %d", in, flits, reserve, shared);
+  return flits;
+}
+
+// ----------------------------------------------------------------------------
+// Neighbor credits against the flits still buffered
+// ----------------------------------------------------------------------------
+// Every flit of the input goes to one output, and a packet leaves the buffer
+// only under a charge of that output's credits, so no more flits than the
+// output has been given can have left. The rest are still buffered, and the
+// neighbor's credits on a pool plus those flits must stay within the pool.
+class BufferedBound {
+ public:
+  BufferedBound(Harness& h, int in, int out, int reserve, int shared)
+      : h_(h), in_(in), out_(out), reserve_(reserve), shared_(shared) {}
+
+  // Taken at the link fall with every sent flit buffered.
+  void arm() {
+    const Sender& s = h_.tx[in_];
+    for (int v = 0; v < kNumVcs; ++v) old_[size_t(v)] = reserve_ - s.credit(v);
+    old_[kNumVcs] = shared_ - s.credit_shared();
+    charged_.fill(0);
+    reported_.fill(false);
+    armed_ = true;
+  }
+  void disarm() { armed_ = false; }
+  void charge(const TxPacket& p) {
+    if (!armed_) return;
+    size_t pool = p.flits[0].pool ? kNumVcs : size_t(p.vc);
+    charged_[pool] += int64_t(p.flits.size());
+  }
+
+  void tick() {
+    if (!armed_ || !h_.link[in_].core_up) return;
+    const Sender& s = h_.tx[in_];
+    const Receiver& r = h_.rx[out_];
+    int64_t left_max = r.given_shared();
+    for (int v = 0; v < kNumVcs; ++v) left_max += r.given(v);
+    for (size_t pool = 0; pool <= kNumVcs; ++pool) {
+      bool shared = pool == kNumVcs;
+      int allocation = shared ? shared_ : reserve_;
+      int held = shared ? s.credit_shared() : s.credit(int(pool));
+      int64_t buffered = std::max<int64_t>(0, old_[pool] + charged_[pool] - left_max);
+      if (held + buffered <= allocation || reported_[pool]) continue;
+      reported_[pool] = true;
+      std::string name = shared ? "shared pool" : "vc " + std::to_string(pool) + " reserve";
+      error("in %d %s: neighbor holds %d credits with at least %lld flits buffered, "
+            "allocation %d (interface section 4.1)",
+            in_, name.c_str(), held, (long long)buffered, allocation);
+    }
+  }
+
+ private:
+  Harness& h_;
+  int in_;
+  int out_;
+  int reserve_;
+  int shared_;
+  bool armed_ = false;
+  std::array<int64_t, kNumVcs + 1> old_{};
+  std::array<int64_t, kNumVcs + 1> charged_{};
+  std::array<bool, kNumVcs + 1> reported_{};
+};
+
+// ----------------------------------------------------------------------------
+// PORT_CREDIT written while the input buffer holds flits
+// ----------------------------------------------------------------------------
+// Local input 1 fills its 512 slots at R 16 and S 384 toward endpoint
+// output 0, whose neighbor gives no credits. Five cycles after link_up[1]
+// falls, PORT_CREDIT is written with R 11 and S 424 beside a PORT_STATUS
+// read, and must be refused with bit 3 set. At the next link-up every pool
+// is full, so nothing may be advertised. Output 0 then gets credits, more
+// packets follow within the credits, and every packet must leave once with
+// no pool overflow. With the buffer empty the same write is taken and
+// advertised at the next link-up, and the input fills at the new allocation.
+// Last, the buffer drains while the port is down and PORT_CREDIT writes are
+// raised with PORT_STATUS reads until bit 3 has fallen. Every pair taken in
+// one cycle must agree on bit 3, and both outcomes must be seen.
+void test_credit_buffered(Harness& h) {
+  config_switch(h, {kEndpoint, kLocal});
+  set_neighbor_delays(h);
+  const int in = 1;
+  const int out = 0;
+  const uint16_t credit_reg = reg::port_reg(in, reg::kPortCredit);
+  const uint16_t status_reg = reg::port_reg(in, reg::kPortStatus);
+  const uint32_t old_credit = reg::port_credit(16, 384);
+  const uint32_t new_credit = reg::port_credit(11, 424);
+  Sender& src = h.tx[in];
+  Receiver& sink = h.rx[out];
+
+  // A small allocation at output 0 lets few flits of the input leave the
+  // buffer ahead of their credits, which keeps the buffered bound tight.
+  sink.reserve = 9;
+  sink.shared = 0;
+  sink.advertise = false;
+  h.start();
+  h.watchdog = 100000;
+
+  BufferedBound bound(h, in, out, 16, 384);
+  std::unique_ptr<AdvertWatch> adv;
+  h.hooks.push_back([&] {
+    bound.tick();
+    if (adv) adv->tick();
+  });
+  src.on_head = [&](const TxPacket& p) { bound.charge(p); };
+
+  // fill at the reset allocation
+  fill_input(h, in, out, 16, 384);
+  uint32_t st = h.read_ok(status_reg);
+  if (!(st & reg::kStatusUp) || !(st & reg::kStatusBuffered))
+    error("port %d PORT_STATUS 0x%x with 512 flits buffered, expected up and bit 3 set "
+          "(interface section 7.3)",
+          in, st);
+
+  // refused five cycles after the fall
+  bound.arm();
+  h.link[in].hold_down = true;
+  h.run_until([&] { return !h.link[in].core_up; }, 100, "input down");
+  uint64_t fall = h.link[in].down_since;
+  while (h.cycle < fall + 5) h.step();
+  CreditStatus first = credit_with_status(h, in, new_credit);
+  if (!first.together() || first.write->accepted != fall + 5)
+    error("testbench: PORT_CREDIT write taken @%llu and PORT_STATUS read @%llu, planned @%llu",
+          (unsigned long long)first.write->accepted, (unsigned long long)first.read->accepted,
+          (unsigned long long)(fall + 5));
+  if (first.write->resp != reg::kSlverr)
+    error("port %d PORT_CREDIT R 11 S 424 written 5 cycles after the link fall with 512 flits "
+          "buffered answered %d, expected SLVERR (interface section 7.3)",
+          in, first.write->resp);
+  if (first.up() || !first.buffered())
+    error("port %d PORT_STATUS 0x%x beside the write, expected down with bit 3 set (interface "
+          "section 7.3)",
+          in, first.read->rdata);
+  uint32_t credit = h.read_ok(credit_reg);
+  if (credit != old_credit)
+    error("port %d PORT_CREDIT reads 0x%08x after the refused write, expected 0x%08x", in,
+          credit, old_credit);
+
+  // nothing free to advertise
+  h.link[in].hold_down = false;
+  h.run_until([&] { return h.link[in].core_up; }, 200, "input up");
+  uint64_t up_at = h.link[in].up_since;
+  h.run(100);
+  int advertised = src.credit_shared();
+  for (int v = 0; v < kNumVcs; ++v) advertised += src.credit(v);
+  if (advertised != 0)
+    error("in %d: %d credits advertised in the 100 cycles after link-up with every slot "
+          "buffered, expected none (interface section 4.1)",
+          in, advertised);
+  st = h.read_ok(status_reg);
+  if (!(st & reg::kStatusUp) || !(st & reg::kStatusBuffered))
+    error("port %d PORT_STATUS 0x%x after link-up with the buffer full, expected up and bit 3 "
+          "set",
+          in, st);
+  info("in %d up @%llu with every slot buffered", in, (unsigned long long)up_at);
+
+  // output 0 takes the old packets, new ones follow within the credits
+  uint64_t delivered = h.sb.delivered;
+  uint64_t injected = h.sb.injected;
+  sink.advertise = true;
+  sink.advertise_now();
+  for (int k = 0; k < 60; ++k)
+    h.send(in, eject_on(h, in, out, h.rng.range(0, kNumVcs - 1), h.rng.range(0, 8)));
+  h.drain();
+  h.read_log();
+  bound.disarm();
+  uint64_t sent = h.sb.injected - injected + 64;
+  if (h.sb.delivered - delivered != sent)
+    error("in %d: %llu packets delivered after the link-up, expected %llu", in,
+          (unsigned long long)(h.sb.delivered - delivered), (unsigned long long)sent);
+  int overflows = 0;
+  for (const reg::LogEntry& e : h.log) overflows += e.code == kPoolOvf;
+  if (overflows)
+    error("%d POOL_OVF entries after the refused PORT_CREDIT write, expected none", overflows);
+
+  // taken with the buffer empty
+  st = h.read_ok(status_reg);
+  if (!(st & reg::kStatusUp) || (st & reg::kStatusBuffered))
+    error("port %d PORT_STATUS 0x%x with the buffer drained, expected up and bit 3 clear", in,
+          st);
+  hold_output(h, out);
+  h.link[in].hold_down = true;
+  h.run_until([&] { return !h.link[in].core_up; }, 100, "input down");
+  h.run(5);
+  CreditStatus taken = credit_with_status(h, in, new_credit);
+  if (taken.write->resp != reg::kOkay || taken.up() || taken.buffered())
+    error("port %d PORT_CREDIT R 11 S 424 with the port down and the buffer empty answered "
+          "%d beside PORT_STATUS 0x%x, expected OKAY with bits 0 and 3 clear",
+          in, taken.write->resp, taken.read->rdata);
+  credit = h.read_ok(credit_reg);
+  if (credit != new_credit)
+    error("port %d PORT_CREDIT reads 0x%08x, expected 0x%08x", in, credit, new_credit);
+  src.next_reserve = 11;
+  src.next_shared = 424;
+  adv = std::make_unique<AdvertWatch>(h, in, 11, 424);
+  h.link[in].hold_down = false;
+  h.run_until([&] { return adv->ended(); }, 2000, "the advertisement of R 11 and S 424");
+  adv.reset();
+
+  // new allocation in use
+  fill_input(h, in, out, 11, 424);
+  st = h.read_ok(status_reg);
+  if (!(st & reg::kStatusBuffered))
+    error("port %d PORT_STATUS 0x%x with the buffer full, expected bit 3 set", in, st);
+
+  // drained while down, pairs around the fall of bit 3
+  uint64_t drained_at = sink.flits_received + uint64_t(kIbufFlits);
+  h.link[in].hold_down = true;
+  h.run_until([&] { return !h.link[in].core_up; }, 100, "input down");
+  int pairs = 0;
+  int together = 0;
+  int refused = 0;
+  int accepted = 0;
+  int after_fall = 0;
+  while (after_fall < 4 && pairs < 1000) {
+    if (pairs == 3) sink.advertise_now();
+    CreditStatus x = credit_with_status(h, in, new_credit);
+    ++pairs;
+    if (x.up()) error("port %d PORT_STATUS 0x%x with link_up low", in, x.read->rdata);
+    if (!x.buffered()) ++after_fall;
+    if (!x.together()) continue;
+    ++together;
+    if (!agrees(x))
+      error("port %d PORT_CREDIT write answered %d beside PORT_STATUS 0x%x taken in the same "
+            "cycle @%llu (interface section 7.3)",
+            in, x.write->resp, x.read->rdata, (unsigned long long)x.read->accepted);
+    if (x.buffered())
+      ++refused;
+    else
+      ++accepted;
+  }
+  info("%d PORT_CREDIT writes beside PORT_STATUS reads, %d in one cycle: %d with bit 3 set, "
+       "%d with it clear",
+       pairs, together, refused, accepted);
+  if (refused == 0 || accepted == 0)
+    error("PORT_CREDIT writes beside PORT_STATUS reads while the buffer drained: %d with bit 3 "
+          "set and %d with it clear, expected both",
+          refused, accepted);
+  credit = h.read_ok(credit_reg);
+  if (credit != new_credit)
+    error("port %d PORT_CREDIT reads 0x%08x, expected 0x%08x", in, credit, new_credit);
+  h.run_until([&] { return sink.flits_received >= drained_at; }, 5000, "the fill drained");
+
+  // flits that left while down return nothing, so every pool is free again
+  adv = std::make_unique<AdvertWatch>(h, in, 11, 424);
+  h.link[in].hold_down = false;
+  h.run_until([&] { return adv->ended(); }, 2000, "the advertisement after the drain");
+  adv.reset();
+  TrafficOpts o;
+  o.packets_per_port = 150;
+  random_traffic(h, o);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Mid-packet timeout of a head held by intake
+// ----------------------------------------------------------------------------
+// On one VC of input 1, the head of packet X (length 3, no tail) comes
+// `lead` cycles before the head of P (length 1) in cycle c, and the second
+// flit of P comes in c + gap. With lead 1 the head of P ends X (LEN_SHORT),
+// and with lead RX_TIMEOUT + 1 it meets the pending timeout of X. Either way
+// intake holds it for one cycle. P must time out RX_TIMEOUT cycles after c,
+// counted from the pins, and its second flit is a stray. The output VC of
+// both packets gets its credits in c + 20, so each leaves as its head alone,
+// with err. CNT_ERRORS is read RX_TIMEOUT + 5 cycles after c, before the
+// timeout of P shows, and one cycle later, when it and the stray must show.
+struct HeldCase {
+  int timeout;
+  int lead;
+  int gap;
+  int x_code;
+  bool p_cut;
+  const char* what;
+};
+
+const HeldCase kHeldCases[] = {
+    {1, 1, 2, kLenShort, true, "head ends open packet"},
+    {1, 2, 2, kTruncTimeout, true, "head meets pending timeout"},
+    {2, 1, 3, kLenShort, true, "head ends open packet"},
+    {2, 3, 3, kTruncTimeout, true, "head meets pending timeout"},
+    {1, 1, 1, kLenShort, false, "second flit next cycle"},
+};
+
+static void cut_to_head(Expect& e, int code) {
+  e.body.resize(1);
+  e.body[0].tail = true;
+  e.body[0].err = true;
+  e.flex = false;
+  e.events = {{code, e.in_port, e.in_vc}};
+}
+
+void test_timeout_held(Harness& h) {
+  config_switch(h, {kEndpoint, kLocal});
+  set_neighbor_delays(h);
+  const int in = 1;
+  const int out = 0;
+  const uint16_t errors_reg = reg::port_reg(in, reg::kCntErrors);
+  h.start();
+  Sender& src = h.tx[in];
+
+  std::vector<uint64_t> flit_cycles;
+  uint64_t flits_seen = src.flits_sent;
+  h.hooks.push_back([&] {
+    if (src.flits_sent != flits_seen) flit_cycles.push_back(h.cycle);
+    flits_seen = src.flits_sent;
+  });
+
+  for (const HeldCase& hc : kHeldCases) {
+    for (int late = 0; late < 2; ++late) {
+      int vc = h.rng.range(0, kNumVcs - 1);
+      hold_output(h, out);
+      h.write_ok(reg::kRxTimeout, uint32_t(hc.timeout));
+      uint32_t base = h.read_ok(errors_reg);
+      size_t log_base = h.log.size();
+
+      // stimulus
+      uint64_t t0 = h.cycle + 20;
+      uint64_t c = t0 + uint64_t(hc.lead);
+      TxPacket x = eject_on(h, in, out, vc, 3);
+      x.flits.resize(1);
+      x.open_end = hc.x_code;
+      x.custom = [code = hc.x_code](Expect& e, int) { cut_to_head(e, code); };
+      TxPacket p = eject_on(h, in, out, vc, 1);
+      p.pause_at = 0;
+      p.pause_len = hc.gap - 1;
+      if (hc.p_cut) {
+        p.custom = [](Expect& e, int) { cut_to_head(e, kTruncTimeout); };
+        h.sb.expect_event(kStrayFlit, in, vc);
+      }
+      uint32_t x_id = x.id;
+      uint32_t p_id = p.id;
+      src.hold = [&, x_id, p_id, t0, c](const TxPacket& k) {
+        return (k.id == x_id && h.cycle < t0) || (k.id == p_id && h.cycle < c);
+      };
+      flit_cycles.clear();
+      h.send(in, std::move(x));
+      h.send(in, std::move(p));
+
+      // CNT_ERRORS before and at the timeout of P
+      uint64_t at = c + uint64_t(hc.timeout) + 5 + uint64_t(late);
+      auto op = read_at(h, errors_reg, at);
+      uint32_t want = base + 1 + (late && hc.p_cut ? 2 : 0);
+      if (op->rdata != want)
+        error("%s, RX_TIMEOUT %d, vc %d: CNT_ERRORS %u in a read taken @c+%llu, expected %u "
+              "(interface sections 7.3 and 7.4)",
+              hc.what, hc.timeout, vc, op->rdata, (unsigned long long)(at - c), want);
+
+      // credits no earlier than c + 20
+      while (h.cycle < c + 20) h.step();
+      h.rx[out].advertise = true;
+      h.rx[out].advertise_now();
+      h.drain();
+      h.read_log();
+      src.hold = nullptr;
+
+      // stimulus as planned
+      std::vector<uint64_t> plan = {t0, c, c + uint64_t(hc.gap)};
+      if (flit_cycles != plan) {
+        std::string got;
+        for (uint64_t t : flit_cycles) got += " @" + std::to_string(t);
+        error("testbench: flits of input %d at%s, planned @%llu @%llu @%llu", in, got.c_str(),
+              (unsigned long long)plan[0], (unsigned long long)plan[1],
+              (unsigned long long)plan[2]);
+      }
+
+      // log entries of this case
+      std::vector<int> codes = {hc.x_code};
+      if (hc.p_cut) {
+        codes.push_back(kTruncTimeout);
+        codes.push_back(kStrayFlit);
+      }
+      std::vector<int> seen;
+      bool elsewhere = false;
+      for (size_t i = log_base; i < h.log.size(); ++i) {
+        const reg::LogEntry& e = h.log[i];
+        seen.push_back(e.code);
+        if (e.port != in || e.vc != vc) elsewhere = true;
+      }
+      std::sort(codes.begin(), codes.end());
+      std::sort(seen.begin(), seen.end());
+      if (seen != codes || elsewhere) {
+        std::string got, wanted;
+        for (size_t i = log_base; i < h.log.size(); ++i)
+          got += std::string(" ") + ev_name(h.log[i].code) + "/" +
+                 std::to_string(h.log[i].port) + "/" + std::to_string(h.log[i].vc);
+        for (int code : codes) wanted += std::string(" ") + ev_name(code);
+        error("%s, RX_TIMEOUT %d, vc %d: log holds%s, expected%s of port %d vc %d "
+              "(interface sections 6 and 7.4)",
+              hc.what, hc.timeout, vc, got.empty() ? " nothing" : got.c_str(), wanted.c_str(),
+              in, vc);
+      }
+      uint32_t errors = h.read_ok(errors_reg) - base;
+      if (errors != uint32_t(codes.size()))
+        error("%s, RX_TIMEOUT %d: CNT_ERRORS rose by %u, expected %zu", hc.what, hc.timeout,
+              errors, codes.size());
+      info("%s, RX_TIMEOUT %d, vc %d, read at c+%llu: %zu events", hc.what, hc.timeout, vc,
+           (unsigned long long)(at - c), seen.size());
+    }
+  }
+  h.write_ok(reg::kRxTimeout, MR_RST_RX_TIMEOUT);
+  h.finish();
+}
+
+}  // namespace tb
