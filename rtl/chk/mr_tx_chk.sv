@@ -139,9 +139,11 @@ module mr_tx_chk
   logic                   shared_over_q;
   logic                   check_q;
 
+  // The overflow flags are cleared at a reset edge, because a_ovf_event reads
+  // them in the first cycle after a one-cycle reset.
   always_ff @(posedge clk) begin
     res_expect_q    <= res_expect;
-    res_over_q      <= res_over;
+    res_over_q      <= rst_n ? res_over : '0;
     shared_expect_q <= shared_expect;
     shared_over_q   <= rst_n && shared_over;
     check_q         <= rst_n && port_up_next;
