@@ -143,8 +143,11 @@ module mr_cong_chk
     // seen on out_cr, including a message that leaves in this cycle.
     assign sent_now = !up_prev_q ? '0 : (out_cr_valid[p] ? out_cr_cong[p] : sent_q);
     assign elapsed = out_cr_valid[p] ? GAP_BITS'(1) : ((gap_q == GAP_MAX) ? GAP_MAX : gap_q + 1'b1);
-    assign due = port_up && !crret[p].valid && (cong[p].field != sent_now)
-        && (elapsed >= GAP_BITS'(cfg.cong_interval));
+
+    // No message is loaded in the cycle in which link_up is first seen low,
+    // while port_up is still high, so due also needs port_up_next.
+    assign due = port_up && crret[p].port_up_next && !crret[p].valid
+        && (cong[p].field != sent_now) && (elapsed >= GAP_BITS'(cfg.cong_interval));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
