@@ -149,6 +149,7 @@ module mr_csr
   mr_ev_t [NUM_PORTS-1:0][NUM_SOURCES-1:0] ev_in;
   mr_ev_t [NUM_PORTS-1:0][NUM_SOURCES-1:0] ev_q;
   logic   [NUM_PORTS-1:0]                  port_up;
+  logic   [NUM_PORTS-1:0]                  rx_buffered;
   logic   [NUM_PORTS-1:0]                  active_bank;
   logic   [NUM_PORTS-1:0]                  order_drained;
   logic   [NUM_PORTS-1:0]                  flit_in;
@@ -174,6 +175,7 @@ module mr_csr
     assign ev_in[p][SRC_COL]             = cfg[p].col_ev;
     assign ev_in[p][SRC_TX+:TX_EV_SLOTS] = cfg[p].tx_ev;
     assign port_up[p]                    = cfg[p].port_up;
+    assign rx_buffered[p]                = cfg[p].rx_buffered;
     assign active_bank[p]                = cfg[p].active_bank;
     assign order_drained[p]              = cfg[p].order_drained;
     assign flit_in[p]                    = cfg[p].rx_flit_in;
@@ -354,8 +356,10 @@ module mr_csr
   assign credit_reserve = wr_data[8:0];
   assign credit_shared = wr_data[25:16];
   assign credit_total = {1'b0, credit_reserve, 3'b000} + 13'(credit_shared);
+  // A pool must never hold more flits than a new allocation, so the write is
+  // refused while the port is up or its buffer still holds flits.
   assign credit_ok      = (32'(credit_reserve) >= RESERVE_MIN) &&
-      (32'(credit_total) <= IBUF_FLITS) && !port_up[wr_port];
+      (32'(credit_total) <= IBUF_FLITS) && !port_up[wr_port] && !rx_buffered[wr_port];
 
   always_comb begin
     case (tbl_sel_q)
@@ -597,7 +601,9 @@ module mr_csr
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_word
     assign port_word[p][PREG_CREDIT] = {6'b0, shared_q[p], 7'b0, reserve_q[p]};
-    assign port_word[p][PREG_STATUS] = {29'b0, active_bank[p], link_reset[p], port_up[p]};
+    assign port_word[p][PREG_STATUS] = {
+      28'b0, rx_buffered[p], active_bank[p], link_reset[p], port_up[p]
+    };
     for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_count
       assign port_word[p][COUNT_FIRST+k] = count[p][k];
     end

@@ -514,6 +514,7 @@ module mr_rx
       .free_pool   (wr.free_pool),
       .pool_full   (pool_full),
       .buf_full    (buf_full),
+      .buffered    (cfg.rx_buffered),
       .msg_valid   (crret.valid),
       .msg_vc      (crret.vc),
       .msg_pool    (crret.pool),

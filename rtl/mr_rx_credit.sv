@@ -20,6 +20,7 @@ module mr_rx_credit
     input  logic                     free_pool,
     output logic [        NUM_VCS:0] pool_full,
     output logic                     buf_full,
+    output logic                     buffered,
     output logic                     msg_valid,
     output logic [      VC_BITS-1:0] msg_vc,
     output logic                     msg_pool,
@@ -75,6 +76,7 @@ module mr_rx_credit
   end
 
   assign buf_full = (total_q >= CREDIT_BITS'(IBUF_FLITS));
+  assign buffered = (total_q != '0);
 
   // --------------------------------------------------------------------------
   // Message pick

@@ -26,10 +26,15 @@ module mr_csr_chk
     input logic   [          31:0]                  s_axi_rdata,
     input logic   [           1:0]                  s_axi_rresp,
     input logic                                     wr_valid,
+    input logic   [          15:0]                  wr_addr,
     input logic                                     rd_valid,
     input mr_ev_t [ NUM_PORTS-1:0][NUM_SOURCES-1:0] ev_in,
     input logic   [ NUM_PORTS-1:0]                  active_bank,
     input logic   [ NUM_PORTS-1:0]                  order_drained,
+    input logic   [ NUM_PORTS-1:0]                  port_up,
+    input logic   [ NUM_PORTS-1:0]                  rx_buffered,
+    input logic   [ NUM_PORTS-1:0][  SLOT_BITS-1:0] reserve,
+    input logic   [ NUM_PORTS-1:0][CREDIT_BITS-1:0] shared,
     input logic                                     bank_sel,
     input logic                                     tbl_wr_valid,
     input logic                                     tbl_wr_bank,
@@ -166,6 +171,27 @@ module mr_csr_chk
       ((tbl_wr_sel == TBL_ENDPOINT) && (32'(tbl_wr_index) < ENDPOINT_ENTRIES)));
 
   // --------------------------------------------------------------------------
+  // Port credit
+  // --------------------------------------------------------------------------
+  // A credit write to a port that is up or still buffers flits is answered
+  // SLVERR and leaves the allocation as it was.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_credit
+    logic credit_write;
+
+    assign credit_write = wr_valid && (wr_addr == 16'(16'h1000 + 16'h40 * p));
+
+    a_credit_busy_refused :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        credit_write && (port_up[p] || rx_buffered[p]) |=>
+        (s_axi_bresp == RESP_SLVERR) && $stable(
+        reserve[p]
+    ) && $stable(
+        shared[p]
+    ))
+    else $error("%m: credit write of port %0d taken while up or buffering", p);
+  end
+
+  // --------------------------------------------------------------------------
   // Error log
   // --------------------------------------------------------------------------
   a_log_depth :
@@ -211,10 +237,15 @@ bind mr_csr mr_csr_chk #(
     .s_axi_rdata   (s_axi_rdata),
     .s_axi_rresp   (s_axi_rresp),
     .wr_valid      (wr_valid),
+    .wr_addr       (wr_addr),
     .rd_valid      (rd_valid),
     .ev_in         (ev_in),
     .active_bank   (active_bank),
     .order_drained (order_drained),
+    .port_up       (port_up),
+    .rx_buffered   (rx_buffered),
+    .reserve       (reserve_q),
+    .shared        (shared_q),
     .bank_sel      (bank_sel_q),
     .tbl_wr_valid  (tbl_wr_valid_q),
     .tbl_wr_bank   (tbl_wr_bank_q),

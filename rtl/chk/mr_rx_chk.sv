@@ -198,6 +198,13 @@ module mr_rx_chk
   assert property (take_store || take_credit |-> advertised)
   else $error("flit stored or credited before the advertisement");
 
+  // port down with an empty buffer
+  logic idle_q;
+
+  always_ff @(posedge clk) begin
+    idle_q <= !port_up && (total == '0);
+  end
+
   // The advertisement fills every pool with the allocation in force in its
   // own cycle, which a_credit_bound then holds against the next cycles.
   for (genvar p = 0; p < NUM_POOLS; p++) begin : g_advert
@@ -210,6 +217,12 @@ module mr_rx_chk
     a_advert_whole :
     assert property (port_up && port_up_next && !advertised |=> held[p] >= allocation_q)
     else $error("pool %0d advertised below its allocation %0d", p, allocation_q);
+
+    // The register block takes a new allocation only while the port is down
+    // and the buffer is empty, so no pool is ever caught above it.
+    a_allocation_idle :
+    assert property (allocation[p] != allocation_q |-> idle_q)
+    else $error("pool %0d allocation changed while the port was up or buffering", p);
   end
 
   // Every intake event reaches the register block, in its own slot and

@@ -44,6 +44,7 @@ interface mr_cfg_if;
 
   // status and events
   logic                                port_up;
+  logic                                rx_buffered;
   mr_ev_t     [  RX_EV_SLOTS-1:0]      rx_ev;
   mr_ev_t                              ibuf_ev;
   mr_ev_t                              col_ev;
@@ -86,6 +87,7 @@ interface mr_cfg_if;
       input active_bank,
       input order_drained,
       input port_up,
+      input rx_buffered,
       input rx_ev,
       input ibuf_ev,
       input col_ev,
@@ -108,6 +110,7 @@ interface mr_cfg_if;
       input shared,
       input rx_timeout,
       output port_up,
+      output rx_buffered,
       output rx_ev,
       output rx_flit_in,
       output rx_pkt_in

@@ -82,6 +82,7 @@ module tb_csr;
 
   logic        [  NUM_PORTS-1:0]                  link_reset = '1;
   logic        [  NUM_PORTS-1:0]                  port_up = '0;
+  logic        [  NUM_PORTS-1:0]                  rx_buffered = '0;
   logic        [  NUM_PORTS-1:0]                  route_bank;
   logic        [  NUM_PORTS-1:0]                  route_hold = '0;
   logic        [  NUM_PORTS-1:0]                  drain_hold = '0;
@@ -90,50 +91,51 @@ module tb_csr;
   logic        [  NUM_PORTS-1:0][NUM_STROBES-1:0] strobe = '0;
 
   // configuration seen by each port
-  logic        [ GROUP_BITS-1:0]                  cfg_group       [NUM_PORTS];
-  logic        [SWITCH_BITS-1:0]                  cfg_switch      [NUM_PORTS];
-  logic        [GCOUNT_BITS-1:0]                  cfg_gcount      [NUM_PORTS];
-  logic        [NUM_PORTS*2-1:0]                  cfg_roles       [NUM_PORTS];
-  logic        [  NUM_PORTS-1:0]                  cfg_mask        [NUM_PORTS];
-  logic        [  SLOT_BITS-1:0]                  cfg_reserve     [NUM_PORTS];
-  logic        [CREDIT_BITS-1:0]                  cfg_shared      [NUM_PORTS];
-  logic        [           15:0]                  cfg_timeout     [NUM_PORTS];
-  logic        [CREDIT_BITS-1:0]                  cfg_gnt_cap     [NUM_PORTS];
+  logic        [ GROUP_BITS-1:0]                  cfg_group        [NUM_PORTS];
+  logic        [SWITCH_BITS-1:0]                  cfg_switch       [NUM_PORTS];
+  logic        [GCOUNT_BITS-1:0]                  cfg_gcount       [NUM_PORTS];
+  logic        [NUM_PORTS*2-1:0]                  cfg_roles        [NUM_PORTS];
+  logic        [  NUM_PORTS-1:0]                  cfg_mask         [NUM_PORTS];
+  logic        [  SLOT_BITS-1:0]                  cfg_reserve      [NUM_PORTS];
+  logic        [CREDIT_BITS-1:0]                  cfg_shared       [NUM_PORTS];
+  logic        [           15:0]                  cfg_timeout      [NUM_PORTS];
+  logic        [CREDIT_BITS-1:0]                  cfg_gnt_cap      [NUM_PORTS];
 
   // table writes seen by each port
   logic        [            8:0]                  tbl_data_hi;
-  int unsigned                                    tbl_writes      [NUM_PORTS];
-  logic        [           31:0]                  tbl_last        [NUM_PORTS];
+  int unsigned                                    tbl_writes       [NUM_PORTS];
+  logic        [           31:0]                  tbl_last         [NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     int unsigned wait_cycles;
 
-    assign cfg_if[p].port_up      = port_up[p];
-    assign cfg_if[p].active_bank  = route_bank[p];
+    assign cfg_if[p].port_up       = port_up[p];
+    assign cfg_if[p].rx_buffered   = rx_buffered[p];
+    assign cfg_if[p].active_bank   = route_bank[p];
     assign cfg_if[p].order_drained = !drain_hold[p];
-    assign cfg_if[p].rx_ev        = ev[p][RX_EV_SLOTS-1:0];
-    assign cfg_if[p].ibuf_ev      = ev[p][RX_EV_SLOTS];
-    assign cfg_if[p].col_ev       = ev[p][RX_EV_SLOTS+1];
-    assign cfg_if[p].tx_ev        = ev[p][NUM_SRC-1:RX_EV_SLOTS+2];
-    assign cfg_if[p].rx_flit_in   = strobe[p][0];
-    assign cfg_if[p].rx_pkt_in    = strobe[p][1];
-    assign cfg_if[p].tx_flit_out  = strobe[p][2];
-    assign cfg_if[p].tx_pkt_out   = strobe[p][3];
-    assign cfg_if[p].rt_nonmin    = strobe[p][4];
-    assign cfg_if[p].rt_revised   = strobe[p][5];
-    assign cfg_if[p].move_nonmin  = strobe[p][6];
-    assign cfg_if[p].move_revised = strobe[p][7];
+    assign cfg_if[p].rx_ev         = ev[p][RX_EV_SLOTS-1:0];
+    assign cfg_if[p].ibuf_ev       = ev[p][RX_EV_SLOTS];
+    assign cfg_if[p].col_ev        = ev[p][RX_EV_SLOTS+1];
+    assign cfg_if[p].tx_ev         = ev[p][NUM_SRC-1:RX_EV_SLOTS+2];
+    assign cfg_if[p].rx_flit_in    = strobe[p][0];
+    assign cfg_if[p].rx_pkt_in     = strobe[p][1];
+    assign cfg_if[p].tx_flit_out   = strobe[p][2];
+    assign cfg_if[p].tx_pkt_out    = strobe[p][3];
+    assign cfg_if[p].rt_nonmin     = strobe[p][4];
+    assign cfg_if[p].rt_revised    = strobe[p][5];
+    assign cfg_if[p].move_nonmin   = strobe[p][6];
+    assign cfg_if[p].move_revised  = strobe[p][7];
 
-    assign tbl_bank[p]            = cfg_if[p].tbl_bank;
-    assign cfg_group[p]           = cfg_if[p].my_group;
-    assign cfg_switch[p]          = cfg_if[p].my_switch;
-    assign cfg_gcount[p]          = cfg_if[p].group_count;
-    assign cfg_roles[p]           = cfg_if[p].roles;
-    assign cfg_mask[p]            = cfg_if[p].port_mask;
-    assign cfg_reserve[p]         = cfg_if[p].reserve;
-    assign cfg_shared[p]          = cfg_if[p].shared;
-    assign cfg_timeout[p]         = cfg_if[p].rx_timeout;
-    assign cfg_gnt_cap[p]         = cfg_if[p].gnt_cap;
+    assign tbl_bank[p]             = cfg_if[p].tbl_bank;
+    assign cfg_group[p]            = cfg_if[p].my_group;
+    assign cfg_switch[p]           = cfg_if[p].my_switch;
+    assign cfg_gcount[p]           = cfg_if[p].group_count;
+    assign cfg_roles[p]            = cfg_if[p].roles;
+    assign cfg_mask[p]             = cfg_if[p].port_mask;
+    assign cfg_reserve[p]          = cfg_if[p].reserve;
+    assign cfg_shared[p]           = cfg_if[p].shared;
+    assign cfg_timeout[p]          = cfg_if[p].rx_timeout;
+    assign cfg_gnt_cap[p]          = cfg_if[p].gnt_cap;
 
     // fake route unit: moves to the selected bank after a random wait
     always @(posedge clk) begin
@@ -653,7 +655,7 @@ module tb_csr;
       logic [9:0] shared;
       reserve = 9'($urandom_range(64, 9));
       shared  = 10'($urandom_range(512 - 8 * int'(reserve), 0));
-      value   = {$urandom, 6'b0, shared, 7'b0, reserve};
+      value   = {6'($urandom), shared, 7'($urandom), reserve};
       write_ok(port_addr(p, P_CREDIT), value);
       expect_read(port_addr(p, P_CREDIT), value & 32'h03FF_01FF);
       check(cfg_reserve[p] == reserve && cfg_shared[p] == shared, $sformatf(
@@ -742,6 +744,14 @@ module tb_csr;
       expect_read(port_addr(p, P_CREDIT), {6'b0, 10'd0, 7'b0, 9'd64});
       check(cfg_reserve[p] == 9'd64, "credit output kept while up");
       port_up[p] = 1'b0;
+
+      // refused while the input buffer holds flits
+      rx_buffered[p] = 1'b1;
+      write_err(port_addr(p, P_CREDIT), 32'h0180_0010);
+      expect_read(port_addr(p, P_CREDIT), {6'b0, 10'd0, 7'b0, 9'd64});
+      expect_read(port_addr(p, P_STATUS), {28'b0, 1'b1, route_bank[p], link_reset[p], 1'b0});
+      check(cfg_reserve[p] == 9'd64, "credit output kept while buffering");
+      rx_buffered[p] = 1'b0;
       write_ok(port_addr(p, P_CREDIT), 32'h0180_0010);
     end
   endtask
@@ -752,15 +762,119 @@ module tb_csr;
   task automatic test_port_status();
     $display("-- port status");
     for (int i = 0; i < 3; i++) begin
-      port_up    = NUM_PORTS'({$urandom, $urandom});
-      link_reset = NUM_PORTS'({$urandom, $urandom});
+      port_up     = NUM_PORTS'({$urandom, $urandom});
+      link_reset  = NUM_PORTS'({$urandom, $urandom});
+      rx_buffered = NUM_PORTS'({$urandom, $urandom});
       cycles(2);
       for (int p = 0; p < NUM_PORTS; p++) begin
-        expect_read(port_addr(p, P_STATUS), {29'b0, route_bank[p], link_reset[p], port_up[p]});
+        expect_read(port_addr(p, P_STATUS), {
+                    28'b0, rx_buffered[p], route_bank[p], link_reset[p], port_up[p]});
       end
     end
-    port_up    = '0;
-    link_reset = '0;
+    port_up     = '0;
+    link_reset  = '0;
+    rx_buffered = '0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Port credit against status edges
+  // --------------------------------------------------------------------------
+  function automatic void set_busy(input int port, input bit buffered, input bit value);
+    if (buffered) begin
+      rx_buffered[port] = value;
+    end else begin
+      port_up[port] = value;
+    end
+  endfunction
+
+  // A PORT_CREDIT write and a PORT_STATUS read are accepted together in cycle
+  // A. The port's up or buffered state is from_state up to cycle A, to_state
+  // in cycle A + 1 and flips again in A + 2. The write must be refused exactly
+  // when the read shows the state set, which is the state of cycle A + 1.
+  task automatic credit_edge(input int port, input bit buffered, input bit from_state,
+                             input bit to_state);
+    logic [31:0] old_value;
+    logic [31:0] value;
+    logic [31:0] want_status;
+    logic [31:0] data;
+    logic [ 1:0] bresp;
+    logic [ 1:0] rresp;
+
+    read_ok(port_addr(port, P_CREDIT), old_value);
+    value = (old_value == 32'h0100_0020) ? 32'h0080_0030 : 32'h0100_0020;
+    set_busy(port, buffered, from_state);
+    cycles(2);
+
+    // cycle A
+    s_axi_awvalid = 1'b1;
+    s_axi_awaddr  = port_addr(port, P_CREDIT);
+    s_axi_wvalid  = 1'b1;
+    s_axi_wdata   = value;
+    s_axi_arvalid = 1'b1;
+    s_axi_araddr  = port_addr(port, P_STATUS);
+    #1;
+    check(s_axi_awready && s_axi_wready && s_axi_arready, "credit edge: bus not idle");
+    @(negedge clk);
+
+    // cycle A + 1
+    s_axi_awvalid = 1'b0;
+    s_axi_wvalid  = 1'b0;
+    s_axi_arvalid = 1'b0;
+    set_busy(port, buffered, to_state);
+    want_status = {28'b0, rx_buffered[port], route_bank[port], link_reset[port], port_up[port]};
+    @(negedge clk);
+
+    // cycle A + 2
+    set_busy(port, buffered, !to_state);
+    s_axi_bready = 1'b1;
+    s_axi_rready = 1'b1;
+    fork
+      begin
+        while (!s_axi_bvalid) @(negedge clk);
+        bresp = s_axi_bresp;
+      end
+      begin
+        while (!s_axi_rvalid) @(negedge clk);
+        data  = s_axi_rdata;
+        rresp = s_axi_rresp;
+      end
+    join
+    @(negedge clk);
+    s_axi_bready = 1'b0;
+    s_axi_rready = 1'b0;
+    set_busy(port, buffered, 1'b0);
+
+    check(rresp == OKAY && data == want_status, $sformatf(
+          "credit edge port %0d %s %0d to %0d: status %h, want %h",
+          port,
+          buffered ? "buffered" : "up",
+          from_state,
+          to_state,
+          data,
+          want_status
+          ));
+    check(bresp == (to_state ? SLVERR : OKAY), $sformatf(
+          "credit edge port %0d %s %0d to %0d: write resp %0d",
+          port,
+          buffered ? "buffered" : "up",
+          from_state,
+          to_state,
+          bresp
+          ));
+    expect_read(port_addr(port, P_CREDIT), to_state ? old_value : value);
+  endtask
+
+  task automatic test_credit_edges();
+    $display("-- port credit against status edges");
+    for (int p = 0; p < NUM_PORTS; p += (NUM_PORTS > 8) ? 9 : 1) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        credit_edge(p, 1'(kind), 1'b0, 1'b1);
+        credit_edge(p, 1'(kind), 1'b1, 1'b0);
+        credit_edge(p, 1'(kind), 1'b1, 1'b1);
+        credit_edge(p, 1'(kind), 1'b0, 1'b0);
+      end
+      write_ok(port_addr(p, P_CREDIT), 32'h0180_0010);
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -1135,7 +1249,8 @@ module tb_csr;
 
     $display("-- error log, %0d busy ports of one row", BUSY_PORTS);
     read_ok(A_ERRLOG_STATUS, status);
-    check(status[7:0] == 0, $sformatf("row share: log holds %0d entries at the start", status[7:0]));
+    check(status[7:0] == 0, $sformatf("row share: log holds %0d entries at the start", status[7:0]
+          ));
     lost_before = 32'(status[31:16]);
 
     for (int t = 0; t < BUSY_CYCLES; t++) begin
@@ -1182,8 +1297,11 @@ module tb_csr;
     check_counters();
     read_ok(A_ERRLOG_STATUS, status);
     check(status[7:0] == 16 && 32'(status[31:16]) - lost_before == 2 * HEADS - 16, $sformatf(
-          "burst: %0d entries and %0d lost, expected 16 and %0d", status[7:0],
-          32'(status[31:16]) - lost_before, 2 * HEADS - 16));
+          "burst: %0d entries and %0d lost, expected 16 and %0d",
+          status[7:0],
+          32'(status[31:16]) - lost_before,
+          2 * HEADS - 16
+          ));
     read_ok(A_ERRLOG_DATA, first);
     check(first == entry_word(0, EV_LEN_SHORT, 3'd0), $sformatf("burst: first entry %h", first));
     drain_log(count);
@@ -1412,6 +1530,7 @@ module tb_csr;
     test_registers();
     test_slverr();
     test_port_status();
+    test_credit_edges();
     test_tables();
     test_errlog();
     test_errlog_row_share();

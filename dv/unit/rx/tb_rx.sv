@@ -899,6 +899,8 @@ module tb_rx;
   // Credits and link
   // --------------------------------------------------------------------------
   function automatic void check_counters();
+    if (cfg.rx_buffered !== (total_occ != 0))
+      fail($sformatf("buffered flag %0d with %0d flits stored", cfg.rx_buffered, total_occ));
     for (int p = 0; p < NUM_POOLS; p++) begin
       int inflight;
       inflight = 0;
@@ -2220,7 +2222,9 @@ module tb_rx;
              "credit edge: pool %0d advertised %0d credits, allocation %0d",
              p,
              credits[p],
-             allocation_of(p)
+             allocation_of(
+                 p
+             )
              ));
     end
     // the pool checks of the random run follow the credit model
