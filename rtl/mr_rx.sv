@@ -310,13 +310,11 @@ module mr_rx
     for (int v = 0; v < NUM_VCS; v++) begin
       flit_here[v] = take && (in_vc == VC_BITS'(v));
       state_flit[v] = flit_here[v] ? next_state : vc_state_q[v];
-      // A flit still in the hold register counts as just arrived.
       fire[v] = port_up_q && !port_fall
              && (cfg.rx_timeout != '0)
              && (vc_state_q[v] != VC_IDLE)
              && (vc_timer_q[v] >= cfg.rx_timeout)
-             && !flit_here[v]
-             && !(hold_valid_q && (hold_q.vc == VC_BITS'(v)));
+             && !flit_here[v];
       new_pending[v] = (port_fall || fire[v]) && (vc_state_q[v] == VC_OPEN);
     end
   end

@@ -160,6 +160,8 @@ module tb_rx;
   bit                         sender_stop;
   bit                         sender_errors;
   int                         send_pct;
+  int                         same_vc_pct;
+  int                         last_vc;
   int                         ready_pct;
   bit                         frees_on;
   int                         free_delay_max;
@@ -240,6 +242,7 @@ module tb_rx;
   int           cover_trunc_later;
   int           cover_full_msg;
   int           cover_buf_full;
+  int           cover_fire_held;
 
   // random sender
   flit_t        send_flits                           [      NUM_VCS] [      $];
@@ -1057,7 +1060,8 @@ module tb_rx;
     int    p;
     f.valid = 1'b0;
     if (!sender_on || !cfg.port_up || rnd(0, 99) >= send_pct) return f;
-    v = rnd(0, NUM_VCS - 1);
+    v = (same_vc_pct != 0 && rnd(0, 99) < same_vc_pct) ? last_vc : rnd(0, NUM_VCS - 1);
+    last_vc = v;
     if (!level_legal(int'(v[1:0]))) return f;
     if (send_flits[v].size() == 0 || (sender_errors && rnd(0, 99) < 2)) begin
       if (sender_stop) return f;
@@ -1183,7 +1187,6 @@ module tb_rx;
 
     // models take the cycle
     port_fall = port_up_now && !port_up_next;
-    if (cfg.rx_timeout == 1) fail("the test keeps the timeout at 0 or at least 2");
     for (int v = 0; v < NUM_VCS; v++) begin
       fire = port_up_now && !port_fall && cfg.rx_timeout != 0 && ref_state[v] != S_IDLE
           && (cycle - ref_last[v] >= longint'(cfg.rx_timeout))
@@ -1245,6 +1248,7 @@ module tb_rx;
       cover_trunc_later += int'(u_rx.trunc_valid && !u_rx.trunc_ahead);
       cover_full_msg += int'(crret.valid && crret.count == 15);
       cover_buf_full += int'(u_rx.buf_full);
+      cover_fire_held += int'(u_rx.hold_valid_q && u_rx.fire[u_rx.hold_q.vc]);
     end
   end
 
@@ -2119,6 +2123,94 @@ module tb_rx;
     run_random("random with timeouts", 4000, 1'b1);
     send_pct = 80;
     cfg.rx_timeout = 16'd0;
+
+    test_timeout_one();
+  endtask
+
+  // With RX_TIMEOUT 1, a head that intake holds for a cycle times out in
+  // the next cycle all the same, and the flit after a one-cycle gap is a
+  // stray. The head is held once because it ends an open packet of its VC
+  // and once because the timeout truncation of its VC is pending.
+  task automatic test_timeout_one();
+    int timeout_base;
+    int short_base;
+    int stray_base;
+    int wait_base;
+    int held_base;
+
+    cfg.rx_timeout = 16'd1;
+    while (credits[SHARED] < 30) tick();
+
+    // head ends the open packet
+    timeout_base = exp_ev[EV_TRUNC_TIMEOUT][1];
+    short_base   = exp_ev[EV_LEN_SHORT][1];
+    stray_base   = exp_ev[EV_STRAY_FLIT][1];
+    held_base    = cover_fire_held;
+    send_flit(1, head_flit(make_head(1, 0, 0, 2, 0, 3, 0, 0, 0)), 1, 0);
+    send_flit(1, head_flit(make_head(1, 0, 0, 2, 0, 1, 0, 0, 0)), 1, 0);
+    send_gap(1);
+    send_flit(1, rnd_data(), 0, 1);
+    flush_dir();
+    tick(4);
+    expect_event(EV_LEN_SHORT, 1, short_base, 1);
+    expect_event(EV_TRUNC_TIMEOUT, 1, timeout_base, 1);
+    expect_event(EV_STRAY_FLIT, 1, stray_base, 1);
+    if (cover_fire_held == held_base) fail("timeout one: the ending head was not held");
+    drain("timeout one after a head that ends a packet");
+
+    // head waits for the pending truncation of its VC
+    while (credits[SHARED] < 30) tick();
+    timeout_base = exp_ev[EV_TRUNC_TIMEOUT][1];
+    stray_base   = exp_ev[EV_STRAY_FLIT][1];
+    wait_base    = cover_head_wait;
+    held_base    = cover_fire_held;
+    send_flit(1, head_flit(make_head(1, 0, 0, 2, 0, 3, 0, 0, 0)), 1, 0);
+    send_gap(1);
+    send_flit(1, head_flit(make_head(1, 0, 0, 2, 0, 1, 0, 0, 0)), 1, 0);
+    send_gap(1);
+    send_flit(1, rnd_data(), 0, 1);
+    flush_dir();
+    tick(4);
+    expect_event(EV_TRUNC_TIMEOUT, 1, timeout_base, 2);
+    expect_event(EV_STRAY_FLIT, 1, stray_base, 1);
+    if (cover_head_wait == wait_base) fail("timeout one: the head did not wait for the trunc");
+    if (cover_fire_held == held_base) fail("timeout one: the waiting head was not held");
+    drain("timeout one after a head that waits for a trunc");
+
+    // Random runs of the two cases, with gaps of 0 to 2 cycles after the
+    // held head and flits of another VC between.
+    held_base = cover_fire_held;
+    for (int i = 0; i < 200; i++) begin
+      int v;
+      int other;
+      int length;
+      v     = pick_level();
+      other = pick_level() + 4;
+      while (credits[SHARED] < 30) tick();
+      send_flit(v, head_flit(make_head(1, 0, 0, 2, 0, 7, 0, 0, 0)), 1, 0);
+      repeat (rnd(0, 2)) send_flit(v, rnd_data(), 0, 0);
+      if (rnd(0, 1) == 0) send_gap(1);
+      length = rnd(1, 7);
+      send_flit(v, head_flit(make_head(1, 0, 0, 2, 0, length, 0, 0, 0)), 1, 0);
+      if (rnd(0, 2) == 0) begin
+        send_flit(other, head_flit(make_head(1, 0, 0, 2, 1, 0, 0, 0, 0)), 1, 1);
+      end else begin
+        send_gap(rnd(0, 2));
+      end
+      for (int k = 0; k < length; k++) send_flit(v, rnd_data(), 0, k == length - 1);
+      flush_dir();
+    end
+    if (cover_fire_held - held_base < 50)
+      fail($sformatf("timeout one: %0d held heads timed out", cover_fire_held - held_base));
+    drain("timeout one, random cases");
+
+    // random traffic, heads often held behind truncations
+    send_pct    = 60;
+    same_vc_pct = 60;
+    run_random("random with timeout one", 4000, 1'b1);
+    send_pct    = 80;
+    same_vc_pct = 0;
+    cfg.rx_timeout = 16'd0;
   endtask
 
   task automatic test_link_down();
@@ -2312,6 +2404,7 @@ module tb_rx;
              cover_trunc_later);
     $display("credits: %0d messages of 15, %0d cycles with the buffer full", cover_full_msg,
              cover_buf_full);
+    $display("timeouts: %0d of a VC whose flit was in the hold register", cover_fire_held);
     for (int c = 1; c < NUM_CODES; c++) begin
       int n;
       n = ev_total[c];
@@ -2328,6 +2421,7 @@ module tb_rx;
     if (cover_hold == 0 || cover_inband == 0 || cover_trunc_now == 0 || cover_trunc_later == 0)
       fail("intake issue case not covered");
     if (cover_full_msg == 0 || cover_buf_full == 0) fail("credit case not covered");
+    if (cover_fire_held == 0) fail("timeout of a held flit not covered");
     $display("adaptive: %0d heads, %0d Valiant at the source, %0d revised, %0d kept an alternate",
              cover_adapt[0], cover_adapt[1], cover_adapt[2], cover_adapt[3]);
     $display("  hysteresis: %0d held set, %0d held clear, %0d set, %0d cleared", cover_adapt[4],
@@ -2360,6 +2454,8 @@ module tb_rx;
     sender_stop       = 1'b0;
     sender_errors     = 1'b0;
     send_pct          = 80;
+    same_vc_pct       = 0;
+    last_vc           = 0;
     ready_pct         = 70;
     frees_on          = 1'b1;
     free_delay_max    = 40;
@@ -2375,6 +2471,7 @@ module tb_rx;
     cover_trunc_later = 0;
     cover_full_msg    = 0;
     cover_buf_full    = 0;
+    cover_fire_held   = 0;
     flits_checked     = 0;
     routes_checked    = 0;
     in_valid          = 1'b0;
