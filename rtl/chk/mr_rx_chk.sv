@@ -199,10 +199,12 @@ module mr_rx_chk
   else $error("flit stored or credited before the advertisement");
 
   // port down with an empty buffer
+  // A reset edge counts as idle, because the register block takes its reset
+  // allocation there while allocation_q still holds the value from before.
   logic idle_q;
 
   always_ff @(posedge clk) begin
-    idle_q <= !port_up && (total == '0);
+    idle_q <= !rst_n || (!port_up && (total == '0));
   end
 
   // The advertisement fills every pool with the allocation in force in its
