@@ -922,12 +922,13 @@ seen high.
        R 9 and S 440 accepted in 130 gets SLVERR where section 7.3 gives
        OKAY.
      - major
-     - Section 7.3 holds a stored flit until its slot is released, which for
-       the last stored flit of an open packet comes only after the next
-       flit of the packet or its truncation, and the clause on the output
-       is dropped. Counting the flit out at read-out, as the present text
-       reads, would let a write be taken while the slot is still held.
-     -
+     - Section 7.3 now holds a stored flit until its slot is released,
+       which for the last stored flit of an open packet comes only after
+       the next flit of the packet or its truncation, and section 4.1
+       returns the credit at the release. The RTL already counted the flit
+       until the release.
+     - top2-credit-release (open packet truncated at link-down), the edge
+       case of unit-csr and the stored-flit count of unit-rx.
    * - D2
      - Input 2 is down from cycle T and holds only one 9-flit packet, which
        is UNROUTABLE, or which is granted to an output that goes down before
@@ -941,12 +942,13 @@ seen high.
        software. For a packet that leaves whole the only bound is its first
        offer on out_valid, and D1 moves even that.
      - major
-     - Section 7.3 gives, for each way a stored flit leaves (sent, followed
-       by an added tail, dropped at the read side, discarded at a down
-       output), a cycle counted from an event that a testbench sees, from
-       which bit 3 reads 0. It states that bit 3 and the outcome of the
-       write are free between the intake of the flit and that cycle.
-     -
+     - Section 7.3 now gives bit 3 by two bounds that a testbench sees. It
+       is 1 in a read accepted in a cycle in which the input stores a flit,
+       and 0 once every packet stored has left with its tail or has been
+       dropped or discarded and counted. Between them only the agreement
+       of a read and a write accepted in one cycle is fixed.
+     - top2-credit-release (a packet dropped as UNROUTABLE and one
+       discarded at a down output) and top2-credit-buffered.
    * - D3
      - Software has the link layer take port 3 down to change R. Port 3
        holds a packet for an output at zero credits, which under the hot
@@ -960,13 +962,13 @@ seen high.
        of the link layer, so the procedure of section 7.3 can repeat
        without end.
      - major
-     - Give software a per-port control that holds link_reset high and the
-       port down until it is cleared, with its cycle alignment, or state in
-       sections 4.3 and 7.3 that link_up must be held low from the request
-       until the write is answered OKAY. Section 7.3 also states that the
-       wait for bit 3 ends only when the buffered packets get their output
-       credits or are dropped, so the core sets no bound on it.
-     -
+     - Section 7.3 now states that software has the link layer keep
+       link_up low until the write is taken, that the core has no control
+       that holds a link down, and that the core sets no bound on the wait
+       for bit 3. A per-port hold control was not added, because it would
+       be a new register.
+     - top2-credit-buffered, which holds the link down while the buffer
+       drains and checks the write against bit 3 in every pair.
    * - D4
      - link_up is low from T to U - 1, and a flit of the VC 0 reserve is
        released in cycle U + 1, in which the advertisement is computed (for
@@ -981,10 +983,12 @@ seen high.
        leave while the port is down, of which section 4.3 only says that no
        credit is returned while it is down.
      - minor
-     - Section 2.6 of the Microarchitecture states that the advertisement
-       replaces every credit not yet returned and is taken from the
-       buffered counts before the releases of U + 1, whose credits are then
-       returned as usual. Section 4.1 states that credits owed when link_up
-       falls are not returned, because the advertisement includes their
-       slots.
-     -
+     - Section 4.1 of the Interface Specification and section 2.6 of the
+       Microarchitecture now state what the RTL does. The advertisement
+       counts the flits after the releases of U + 1 and replaces every
+       credit not yet returned, so a slot released while the port is down
+       or in U + 1 returns no credit of its own, and credits not yet sent
+       when link_up falls are never sent.
+     - unit-rx, whose reference takes the advertisement after the releases
+       of its cycle, and a_advert_whole and a_credit_bound of mr_rx_chk in
+       every test.
