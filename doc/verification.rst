@@ -1138,6 +1138,7 @@ length, ended by                                           that leaves
 a tail or a head
 Payload flit with  STRAY_FLIT      top2-length,            A missing entry
 no open packet                     top2-timeout,
+                                   top2-timeout-held,
                                    top2-log-full
 Pool overflow      POOL_OVF        top2-pool-ovf           A credit returned for the
                                                            flit, a head that does not
@@ -1145,10 +1146,12 @@ Pool overflow      POOL_OVF        top2-pool-ovf           A credit returned for
 Input link down    TRUNC_DOWN      top2-in-down,           As in the table above
 mid-packet                         top2-out-down,
                                    top2-trunc-eight
-Mid-packet         TRUNC_TIMEOUT   top2-timeout            Truncation after a pause
-timeout                                                    below RX_TIMEOUT or at
+Mid-packet         TRUNC_TIMEOUT   top2-timeout,           Truncation after a pause
+timeout                            top2-timeout-held       below RX_TIMEOUT or at
                                                            RX_TIMEOUT 0, none after a
-                                                           pause above it
+                                                           pause above it, a timeout
+                                                           of a held head other than
+                                                           RX_TIMEOUT cycles after it
 Output link down   EPOCH_DISCARD,  top2-out-down,          As in the table above
                    DROP_DOWN       top2-out-down-stall,
                                    top2-bank-swap
@@ -2013,6 +2016,80 @@ top2-valiant-slot    20, and 18      Valiant slot stops holding its group, and t
                                      adapt-valiant-pick seed 1 and the model self-test
                                      with a new case of 200 bank swaps.
 ===================  ==============  ==================================================
+
+2.14 Credit writes, held heads and reset edges
+----------------------------------------------
+
+The tests in the following table cover the refusal of a PORT_CREDIT write
+while the input buffer holds flits (the Interface Specification, sections
+4.1 and 7.3), the timeout of a head that intake holds for a cycle (sections 6
+and 7.2), a one-cycle reset from the random start state (section 9) and a
+link fall just before a count-0 message is due (sections 4.3 and 8). Each
+test except top2-credit-release failed on the RTL before these repairs, for
+the reason given in the last column, and passes on this release.
+
+=====================  ================================  ===========================================
+Test                   Case                              Failed before the repair on
+=====================  ================================  ===========================================
+top2-credit-buffered   Local input 1 holds 512 flits at  The write answered OKAY with bit 3 absent,
+                       R 16 and S 384 for an endpoint    a_occupancy_max and a_credit_bound of
+                       output without credits, and       mr_rx_chk in the cycle the write took
+                       PORT_CREDIT R 11 S 424 is         effect, 40 shared credits advertised with
+                       written 5 cycles after link_up    every slot full (seen with the checkers
+                       falls. The write must get SLVERR  off), truncated packets and a watchdog
+                       with bit 3 set, no credit may be  stop with 13 packets owed
+                       advertised while every slot is
+                       full, every packet must leave
+                       once, and with the buffer
+                       drained the write must be taken
+                       and advertised as 11 and 424. A
+                       read and a write accepted in one
+                       cycle must agree on bit 3
+top2-credit-release    Bit 3 at its bounds and the       Not run on the RTL before the repair
+                       write after them, for an open
+                       packet truncated at link-down, a
+                       packet dropped as UNROUTABLE, a
+                       packet discarded at a down
+                       output and writes at the link
+                       edges
+top2-timeout-held      A head that ends an open packet,  No TRUNC_TIMEOUT, the second flit taken
+                       or meets the pending timeout of   into the packet, which left whole, and no
+                       its VC, with its second flit two  STRAY_FLIT, at RX_TIMEOUT 1 only
+                       cycles later at RX_TIMEOUT 1,
+                       and controls at RX_TIMEOUT 2.
+                       CNT_ERRORS is read in the cycle
+                       before and the cycle of the
+                       timeout
+top2-reset-one-s1      rst_n low for one edge from the   a_ovf_event of mr_tx_chk in cycle R for
+to -s6                 random start state, a write and   seeds 1, 4 and 6, from a flag loaded
+                       a read raised in R, reset values  without rst_n
+                       and zero counters, then traffic
+                       and a credit probe of every
+                       output
+top2-cong-down         link_up[0] first low in L + 15    a_zero_sent of mr_cong_chk in L + 20 for
+                       to L + 23 after a count-0         the fall in L + 19, from a due term on
+                       message in L, with CONG_CTRL      port_up instead of port_up_next
+                       0x10014 and F the only term. A
+                       message is due in L + 20 and
+                       must leave only when the fall
+                       is in L + 20 or later
+=====================  ================================  ===========================================
+
+In both faults of the checkers the core did the right thing, and the tests
+passed with assertions off. top2-reset-one also found that the allocation
+check added to mr_rx_chk for the refusal read a flag loaded without rst_n in
+cycle R, on every seed from 1 to 8, before it landed. Every other register
+of the checkers that an assertion reads in cycle R was audited, and the
+others are reset or masked by a reset design register in that cycle.
+
+The unit testbenches were extended with the same cases. unit-rx runs
+RX_TIMEOUT 1 in directed cases of both kinds, 200 randomized cases with
+gaps of 0 to 2 cycles and random traffic, with a cover point of a timeout
+while the head of its VC is held, and checks rx_buffered against its own
+count of stored flits in every cycle. unit-csr checks PORT_STATUS bit 3
+from its stimulus and accepts a PORT_CREDIT write and a PORT_STATUS read in
+one cycle while bit 3 or bit 0 changes at that edge, in both directions.
+Each new unit case failed on the RTL before the repair.
 
 3 Full-size runs
 ================

@@ -174,20 +174,25 @@ module mr_csr_chk
   // Port credit
   // --------------------------------------------------------------------------
   // A credit write to a port that is up or still buffers flits is answered
-  // SLVERR and leaves the allocation as it was.
+  // SLVERR and leaves the allocation as it was. The history sits in flops of
+  // each copy, because Verilator shares the history of a |=> antecedent
+  // between the copies of a generate block.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_credit
-    logic credit_write;
+    logic                   refused_q;
+    logic [  SLOT_BITS-1:0] reserve_before_q;
+    logic [CREDIT_BITS-1:0] shared_before_q;
 
-    assign credit_write = wr_valid && (wr_addr == 16'(16'h1000 + 16'h40 * p));
+    always_ff @(posedge clk) begin
+      refused_q <= rst_n && wr_valid && (wr_addr == 16'(16'h1000 + 16'h40 * p))
+          && (port_up[p] || rx_buffered[p]);
+      reserve_before_q <= reserve[p];
+      shared_before_q <= shared[p];
+    end
 
     a_credit_busy_refused :
     assert property (@(posedge clk) disable iff (!rst_n)
-        credit_write && (port_up[p] || rx_buffered[p]) |=>
-        (s_axi_bresp == RESP_SLVERR) && $stable(
-        reserve[p]
-    ) && $stable(
-        shared[p]
-    ))
+        refused_q |-> (s_axi_bresp == RESP_SLVERR)
+        && (reserve[p] == reserve_before_q) && (shared[p] == shared_before_q))
     else $error("%m: credit write of port %0d taken while up or buffering", p);
   end
 
