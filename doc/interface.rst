@@ -872,10 +872,19 @@ released, when its credit is returned (section 4.1). The slot of the last
 stored flit of an open packet is released only after the next flit of that
 packet or its truncation. The cycle of a release has no fixed distance from
 the pins, so bit 3 is given by these bounds alone. It is 1 in a read accepted
-in a cycle in which the input stores a flit, and 0 in a read accepted once
-every packet that the input stored has left on an output with its tail or
-has been dropped or discarded and counted (sections 6 and 7.4). While the
-port is down bit 3 can only fall.
+in a cycle in which the input stores a flit. It is 0 in a read accepted in a
+cycle c in which every packet that the input stored has ended in one of
+these ways:
+
+- its tail was offered on out_valid in c or earlier,
+- it was dropped at the input (UNROUTABLE, NO_LEVEL, DROP_DOWN) or discarded
+  at its output (EPOCH_DISCARD), a read accepted in c - 64 or earlier shows
+  it counted (section 7.4), and link_up of the input was first seen low in
+  c - 64 or earlier.
+
+A drop at the input is counted when the packet is chosen for it, before its
+slots are released, so bit 3 can stay 1 for some cycles after the count.
+While the port is down bit 3 can only fall.
 
 A write to PORT_CREDIT gets SLVERR when R is below 9, when 8 R + S is above
 512, when the port is up in the cycle the write is accepted, as bit 0 of a
