@@ -1,10 +1,11 @@
 // ============================================================================
-// test_repair.cpp : PORT_CREDIT with flits buffered, timeout after a held head
+// test_repair.cpp : PORT_CREDIT refusal, slot release, held-head timeout
 // ============================================================================
 #include <algorithm>
 #include <array>
 #include <memory>
 #include <string>
+#include <vector>
 
 #include "test_lib.h"
 
@@ -523,6 +524,490 @@ void test_timeout_held(Harness& h) {
     }
   }
   h.write_ok(reg::kRxTimeout, MR_RST_RX_TIMEOUT);
+  h.finish();
+}
+
+// ----------------------------------------------------------------------------
+// Slot release around PORT_CREDIT writes
+// ----------------------------------------------------------------------------
+namespace {
+
+const uint32_t kPairCredit = reg::port_credit(11, 424);
+constexpr int kPairsOpen = 3;
+constexpr int kPairsDown = 4;
+constexpr int kPollLimit = 40;
+constexpr int kSweepRounds = 16;
+constexpr uint32_t kLongTimeout = 5000;
+
+struct ReleaseBench {
+  explicit ReleaseBench(Harness& harness, int in_port, int out_port)
+      : h(harness),
+        in(in_port),
+        out(out_port),
+        credit_reg(reg::port_reg(in_port, reg::kPortCredit)),
+        status_reg(reg::port_reg(in_port, reg::kPortStatus)) {}
+
+  Harness& h;
+  int in;
+  int out;
+  uint16_t credit_reg;
+  uint16_t status_reg;
+
+  // cycles in which the input took a flit, head offered and tail taken at the output
+  std::vector<uint64_t> stored;
+  uint32_t watched = 0;
+  uint64_t offered = 0;
+  uint64_t tail_out = 0;
+  std::unique_ptr<AdvertWatch> adv;
+
+  // read that first showed the drop, and the pairs of the current case
+  uint64_t counted_at = 0;
+  int pairs = 0;
+  int pairs_set = 0;
+};
+
+}  // namespace
+
+// Packet held at the sender until t0, then one flit per cycle
+static void send_from(ReleaseBench& b, TxPacket p, uint64_t t0) {
+  Harness& h = b.h;
+  uint32_t id = p.id;
+  h.tx[b.in].hold = [&h, id, t0](const TxPacket& k) { return k.id == id && h.cycle < t0; };
+  b.watched = id;
+  b.offered = 0;
+  b.tail_out = 0;
+  b.stored.clear();
+  b.pairs = 0;
+  b.pairs_set = 0;
+  h.send(b.in, std::move(p));
+}
+
+static void check_flits(ReleaseBench& b, uint64_t t0, int n, const char* what) {
+  b.h.tx[b.in].hold = nullptr;
+  std::vector<uint64_t> plan;
+  for (int i = 0; i < n; ++i) plan.push_back(t0 + uint64_t(i));
+  if (b.stored == plan) return;
+  std::string got;
+  for (uint64_t t : b.stored) got += " @" + std::to_string(t);
+  error("testbench: %s: flits of input %d at%s, planned %d from @%llu", what, b.in,
+        got.empty() ? " none" : got.c_str(), n, (unsigned long long)t0);
+}
+
+static void lower_bound(ReleaseBench& b, uint64_t at, const char* what) {
+  auto op = read_at(b.h, b.status_reg, at);
+  if (std::find(b.stored.begin(), b.stored.end(), at) == b.stored.end())
+    error("testbench: %s: no flit of input %d stored @%llu", what, b.in, (unsigned long long)at);
+  if (!(op->rdata & reg::kStatusBuffered))
+    error("%s: port %d PORT_STATUS 0x%x in a read accepted in a cycle in which the input "
+          "stores a flit, expected bit 3 set (interface section 7.3)",
+          what, b.in, op->rdata);
+}
+
+static CreditStatus pair(ReleaseBench& b, uint32_t value, const char* what) {
+  CreditStatus x = credit_with_status(b.h, b.in, value);
+  if (!x.together()) {
+    error("testbench: %s: PORT_CREDIT write taken @%llu and PORT_STATUS read @%llu", what,
+          (unsigned long long)x.write->accepted, (unsigned long long)x.read->accepted);
+    return x;
+  }
+  if (!agrees(x))
+    error("%s: port %d PORT_CREDIT write answered %d beside PORT_STATUS 0x%x taken in the "
+          "same cycle @%llu (interface section 7.3)",
+          what, b.in, x.write->resp, x.read->rdata, (unsigned long long)x.read->accepted);
+  ++b.pairs;
+  if (x.buffered()) ++b.pairs_set;
+  return x;
+}
+
+static void pairs_between(ReleaseBench& b, int n, const char* what) {
+  for (int k = 0; k < n; ++k) pair(b, kPairCredit, what);
+}
+
+// Pairs, each followed by CNT_DROPS reads of the watched ports, until one
+// of them shows the drop. Returns the index of that port.
+struct DropWatch {
+  int port;
+  uint32_t base;
+};
+
+static int pairs_until_counted(ReleaseBench& b, const std::vector<DropWatch>& watch,
+                               const char* what) {
+  for (int k = 0; k < kPollLimit; ++k) {
+    pair(b, kPairCredit, what);
+    int shown = -1;
+    uint32_t rise = 0;
+    for (size_t i = 0; i < watch.size(); ++i) {
+      auto op = b.h.axi.read(reg::port_reg(watch[i].port, reg::kCntDrops));
+      b.h.run_until([&] { return op->done; }, 200, "the CNT_DROPS read");
+      if (op->resp != reg::kOkay)
+        error("port %d CNT_DROPS read answered %d", watch[i].port, op->resp);
+      uint32_t drops = op->rdata;
+      if (drops == watch[i].base) continue;
+      rise += drops - watch[i].base;
+      if (shown >= 0) continue;
+      shown = int(i);
+      b.counted_at = op->accepted;
+    }
+    if (shown < 0) continue;
+    if (rise != 1) error("%s: CNT_DROPS rose by %u in all, expected 1", what, rise);
+    return shown;
+  }
+  error("%s: no CNT_DROPS rise after %d reads", what, kPollLimit);
+  return -1;
+}
+
+// First pair past the upper bound, with the R and S of the next link-up
+static void upper_bound(ReleaseBench& b, int reserve, int shared, uint64_t after,
+                        const char* what) {
+  uint32_t value = reg::port_credit(reserve, shared);
+  CreditStatus x = pair(b, value, what);
+  if (x.read->accepted <= after)
+    error("testbench: %s: upper bound pair taken @%llu, not after @%llu", what,
+          (unsigned long long)x.read->accepted, (unsigned long long)after);
+  if (x.write->resp != reg::kOkay || x.up() || x.buffered())
+    error("%s: port %d PORT_CREDIT R %d S %d answered %d beside PORT_STATUS 0x%x @%llu, "
+          "past the bound @%llu, expected OKAY with bits 0 and 3 clear (interface section "
+          "7.3)",
+          what, b.in, reserve, shared, x.write->resp, x.read->rdata,
+          (unsigned long long)x.read->accepted, (unsigned long long)after);
+  uint32_t credit = b.h.read_ok(b.credit_reg);
+  if (credit != value)
+    error("%s: port %d PORT_CREDIT reads 0x%08x, expected 0x%08x", what, b.in, credit, value);
+}
+
+// The advertisement follows the R and S that PORT_CREDIT holds, so a refused
+// write fails once and not again in every later check of the sender.
+static void come_up(ReleaseBench& b, const char* what) {
+  Harness& h = b.h;
+  uint32_t credit = h.read_ok(b.credit_reg);
+  int reserve = int((credit & MR_PORT_CREDIT_RESERVE_MASK) >> MR_PORT_CREDIT_RESERVE_SHIFT);
+  int shared = int((credit & MR_PORT_CREDIT_SHARED_MASK) >> MR_PORT_CREDIT_SHARED_SHIFT);
+  h.tx[b.in].next_reserve = reserve;
+  h.tx[b.in].next_shared = shared;
+  b.adv = std::make_unique<AdvertWatch>(h, b.in, reserve, shared);
+  h.link[b.in].hold_down = false;
+  h.run_until([&] { return b.adv->ended(); }, 2000, what);
+  b.adv.reset();
+  h.drain();
+  h.read_log();
+}
+
+static void input_down(ReleaseBench& b) {
+  b.h.link[b.in].hold_down = true;
+  b.h.run_until([&] { return !b.h.link[b.in].core_up; }, 100, "the input down");
+}
+
+// ----------------------------------------------------------------------------
+// Open packet cut by the link fall
+// ----------------------------------------------------------------------------
+static void release_open(ReleaseBench& b) {
+  const char* what = "open packet";
+  Harness& h = b.h;
+  Receiver& sink = h.rx[b.out];
+  int vc = h.rng.range(0, kNumVcs - 1);
+  TxPacket p = eject_on(h, b.in, b.out, vc, 8);
+  p.flits.resize(3);
+  p.open_end = kTruncDown;
+  p.custom = [](Expect& e, int) {
+    for (Flit& f : e.body) {
+      f.tail = false;
+      f.err = false;
+    }
+    Flit added;
+    added.tail = true;
+    added.err = true;
+    e.body.push_back(added);
+    e.flex = false;
+  };
+  uint64_t taken = sink.flits_received;
+  uint64_t t0 = h.cycle + 20;
+  send_from(b, std::move(p), t0);
+  lower_bound(b, t0 + uint64_t(h.rng.range(0, 2)), what);
+  h.run_until([&] { return sink.flits_received >= taken + 3; }, 500,
+              "the three flits of the open packet out");
+  check_flits(b, t0, 3, what);
+
+  // granted and open, so the last stored flit keeps its slot
+  sink.ready_fn = [](uint64_t) { return false; };
+  for (int k = 0; k < kPairsOpen; ++k) {
+    CreditStatus x = pair(b, kPairCredit, what);
+    if (!x.up() || !x.buffered())
+      error("%s: port %d PORT_STATUS 0x%x @%llu with three flits of an open packet sent, "
+            "expected up with bit 3 set because the last stored flit keeps its slot "
+            "(interface section 7.3)",
+            what, b.in, x.read->rdata, (unsigned long long)x.read->accepted);
+  }
+
+  // fall, added tail held at the output
+  input_down(b);
+  uint64_t fall = h.link[b.in].down_since;
+  pairs_between(b, kPairsDown, what);
+  sink.ready_fn = nullptr;
+  h.run_until([&] { return b.tail_out != 0; }, 200, "the tail of the open packet");
+  upper_bound(b, 12, 416, b.tail_out, what);
+  info("%s on vc %d: fall @%llu, tail out @T%+lld, %d pairs, %d with bit 3 set", what, vc,
+       (unsigned long long)fall, (long long)(b.tail_out - fall), b.pairs, b.pairs_set);
+  come_up(b, "the advertisement after the open packet");
+}
+
+// ----------------------------------------------------------------------------
+// Unroutable packet alone in a down input
+// ----------------------------------------------------------------------------
+static void release_unroutable(ReleaseBench& b) {
+  const char* what = "unroutable packet";
+  Harness& h = b.h;
+  int vc = h.rng.range(0, kNumVcs - 1);
+  TxPacket p = eject_on(h, b.in, b.out, vc, 8);
+  Header head = Header::unpack(p.flits[0].header());
+  head.dst_endpoint = kEpInvalid;
+  p.flits[0].set_header(head.pack());
+  RouteResult r = predict(h, b.in, p);
+  if (r.kind != RouteResult::kDrop || r.code != kUnroutable)
+    error("testbench: %s is not unroutable (%s)", what, r.why.c_str());
+  int n = int(p.flits.size());
+
+  uint32_t base = h.read_ok(reg::port_reg(b.in, reg::kCntDrops));
+  uint64_t t0 = h.cycle + 20;
+  send_from(b, std::move(p), t0);
+  lower_bound(b, t0 + uint64_t(h.rng.range(0, 3)), what);
+
+  // link_up first seen low in the cycle after the tail
+  uint64_t fall = t0 + uint64_t(n);
+  while (h.cycle < fall) h.step();
+  h.link[b.in].hold_down = true;
+  h.step();
+  if (h.link[b.in].down_since != fall)
+    error("testbench: input %d down @%llu, planned @%llu", b.in,
+          (unsigned long long)h.link[b.in].down_since, (unsigned long long)fall);
+  check_flits(b, t0, n, what);
+
+  pairs_until_counted(b, {{b.in, base}}, what);
+  upper_bound(b, 10, 400, b.counted_at, what);
+  info("%s on vc %d: fall @%llu, %d pairs before CNT_DROPS showed it, %d with bit 3 set", what,
+       vc, (unsigned long long)fall, b.pairs - 1, b.pairs_set);
+  come_up(b, "the advertisement after the unroutable packet");
+}
+
+// ----------------------------------------------------------------------------
+// Granted packet discarded at a down output
+// ----------------------------------------------------------------------------
+static void release_discarded(ReleaseBench& b) {
+  const char* what = "discarded packet";
+  Harness& h = b.h;
+  Receiver& sink = h.rx[b.out];
+  uint32_t base = h.read_ok(reg::port_reg(b.out, reg::kCntDrops));
+  sink.ready_fn = [](uint64_t) { return false; };
+  int vc = h.rng.range(0, kNumVcs - 1);
+  TxPacket p = eject_on(h, b.in, b.out, vc, 8);
+  int n = int(p.flits.size());
+  uint64_t t0 = h.cycle + 20;
+  send_from(b, std::move(p), t0);
+  lower_bound(b, t0 + uint64_t(h.rng.range(0, n - 1)), what);
+  h.run_until([&] { return b.offered != 0 && h.cycle >= t0 + uint64_t(n); }, 500,
+              "the head offered at the output");
+  check_flits(b, t0, n, what);
+
+  // input down first, then the output with the head held on out_valid
+  input_down(b);
+  pairs_between(b, kPairsDown, what);
+  h.link[b.out].hold_down = true;
+  h.run_until([&] { return !h.link[b.out].core_up; }, 100, "the output down");
+  uint64_t fall = h.link[b.out].down_since;
+  sink.ready_fn = nullptr;
+
+  pairs_until_counted(b, {{b.out, base}}, what);
+  upper_bound(b, 14, 392, b.counted_at, what);
+  info("%s on vc %d: head offered @%llu, output down @%llu, %d pairs, %d with bit 3 set", what,
+       vc, (unsigned long long)b.offered, (unsigned long long)fall, b.pairs, b.pairs_set);
+  h.link[b.out].hold_down = false;
+  h.run_until([&] { return h.link[b.out].core_up; }, 200, "the output up");
+  come_up(b, "the advertisement after the discarded packet");
+}
+
+// The output falls from two cycles after the input on, one cycle later in
+// each round, so that some discards meet flits not yet read out of the input
+// buffer. A fall before the grant drops the packet at its input instead.
+static void release_discard_sweep(ReleaseBench& b) {
+  const char* what = "discard sweep";
+  Harness& h = b.h;
+  Receiver& sink = h.rx[b.out];
+  int discards = 0;
+  int drops = 0;
+  int still_set = 0;
+  for (int round = 0; round < kSweepRounds; ++round) {
+    std::vector<DropWatch> watch = {
+        {b.out, h.read_ok(reg::port_reg(b.out, reg::kCntDrops))},
+        {b.in, h.read_ok(reg::port_reg(b.in, reg::kCntDrops))},
+    };
+    sink.ready_fn = [](uint64_t) { return false; };
+    int vc = h.rng.range(0, kNumVcs - 1);
+    TxPacket p = eject_on(h, b.in, b.out, vc, 8);
+    int n = int(p.flits.size());
+    uint64_t t0 = h.cycle + 20;
+    send_from(b, std::move(p), t0);
+    lower_bound(b, t0 + uint64_t(h.rng.range(0, 4)), what);
+
+    // input down after the tail, output some cycles later
+    uint64_t in_fall = t0 + uint64_t(n);
+    uint64_t out_fall = in_fall + 1 + uint64_t(round);
+    while (h.cycle < in_fall) h.step();
+    h.link[b.in].hold_down = true;
+    h.step();
+    check_flits(b, t0, n, what);
+    while (h.cycle + 6 < out_fall) pair(b, kPairCredit, what);
+    while (h.cycle < out_fall) h.step();
+    h.link[b.out].hold_down = true;
+    h.step();
+    if (h.link[b.in].down_since != in_fall || h.link[b.out].down_since != out_fall)
+      error("testbench: %s round %d: input down @%llu, output @%llu, planned @%llu and @%llu",
+            what, round, (unsigned long long)h.link[b.in].down_since,
+            (unsigned long long)h.link[b.out].down_since, (unsigned long long)in_fall,
+            (unsigned long long)out_fall);
+    sink.ready_fn = nullptr;
+
+    int first = b.pairs;
+    int set_before = b.pairs_set;
+    int shown = pairs_until_counted(b, watch, what);
+    if (shown == 0) ++discards;
+    if (shown == 1) ++drops;
+    if (b.pairs > first && b.pairs_set > set_before) ++still_set;
+    int reserve = 9 + round % 8;
+    int shared = kIbufFlits - 8 * reserve;
+    upper_bound(b, reserve, shared, b.counted_at, what);
+    std::string offered = "never";
+    if (b.offered) offered = "@F" + std::to_string(int64_t(b.offered) - int64_t(out_fall));
+    debug("%s round %d: output down @F, head offered %s, %s", what, round, offered.c_str(),
+          shown == 0 ? "EPOCH_DISCARD" : "DROP_DOWN");
+    h.link[b.out].hold_down = false;
+    h.run_until([&] { return h.link[b.out].core_up; }, 200, "the output up");
+    come_up(b, "the advertisement after a sweep round");
+  }
+  info("%s: %d rounds, %d EPOCH_DISCARD, %d DROP_DOWN, %d with bit 3 set after the output "
+       "fell",
+       what, kSweepRounds, discards, drops, still_set);
+  if (discards == 0)
+    error("testbench: %s: no round ended in EPOCH_DISCARD", what);
+}
+
+// ----------------------------------------------------------------------------
+// Writes on the cycles of the link edges
+// ----------------------------------------------------------------------------
+static void release_edges(ReleaseBench& b) {
+  const char* what = "link edges";
+  Harness& h = b.h;
+  Receiver& sink = h.rx[b.out];
+
+  // both bounds with the port up
+  sink.ready_fn = [](uint64_t) { return false; };
+  int vc = h.rng.range(0, kNumVcs - 1);
+  TxPacket p = eject_on(h, b.in, b.out, vc, h.rng.range(1, 8));
+  int n = int(p.flits.size());
+  uint64_t t0 = h.cycle + 20;
+  send_from(b, std::move(p), t0);
+  lower_bound(b, t0 + uint64_t(h.rng.range(0, n - 1)), what);
+  h.run_until([&] { return h.cycle >= t0 + uint64_t(n); }, 100, "the packet sent");
+  check_flits(b, t0, n, what);
+  pairs_between(b, 2, what);
+  sink.ready_fn = nullptr;
+  h.run_until([&] { return b.tail_out != 0; }, 500, "the tail out");
+  auto op = h.axi.read(b.status_reg);
+  h.run_until([&] { return op->done; }, 200, "the read");
+  if (!(op->rdata & reg::kStatusUp) || (op->rdata & reg::kStatusBuffered))
+    error("%s: port %d PORT_STATUS 0x%x after the tail left, expected up with bit 3 clear "
+          "(interface section 7.3)",
+          what, b.in, op->rdata);
+
+  // taken in the cycle link_up is first seen low
+  const uint32_t low_credit = reg::port_credit(9, 440);
+  uint64_t fall = h.cycle + 5;
+  while (h.cycle < fall) h.step();
+  h.link[b.in].hold_down = true;
+  CreditStatus x = pair(b, low_credit, what);
+  if (x.read->accepted != fall || h.link[b.in].down_since != fall)
+    error("testbench: %s: pair taken @%llu with link_up first seen low @%llu, planned @%llu",
+          what, (unsigned long long)x.read->accepted,
+          (unsigned long long)h.link[b.in].down_since, (unsigned long long)fall);
+  if (x.write->resp != reg::kOkay || x.up() || x.buffered())
+    error("%s: PORT_CREDIT R 9 S 440 in the cycle link_up is first seen low answered %d "
+          "beside PORT_STATUS 0x%x, expected OKAY with bits 0 and 3 clear (interface section "
+          "7.3)",
+          what, x.write->resp, x.read->rdata);
+  uint32_t credit = h.read_ok(b.credit_reg);
+  if (credit != low_credit)
+    error("%s: port %d PORT_CREDIT reads 0x%08x, expected 0x%08x", what, b.in, credit,
+          low_credit);
+  h.run(20);
+
+  // taken in the cycle before link_up is first seen high, in use at that link-up
+  const uint32_t high_credit = reg::port_credit(16, 384);
+  uint64_t rise = h.cycle + 10;
+  h.link[b.in].pin = [rise](uint64_t c) { return c >= rise ? 1 : 0; };
+  h.link[b.in].hold_down = false;
+  while (h.cycle + 1 < rise) h.step();
+  h.tx[b.in].next_reserve = 16;
+  h.tx[b.in].next_shared = 384;
+  b.adv = std::make_unique<AdvertWatch>(h, b.in, 16, 384);
+  CreditStatus y = pair(b, high_credit, what);
+  if (y.read->accepted + 1 != rise)
+    error("testbench: %s: pair taken @%llu, planned @%llu", what,
+          (unsigned long long)y.read->accepted, (unsigned long long)(rise - 1));
+  if (y.write->resp != reg::kOkay || y.up() || y.buffered())
+    error("%s: PORT_CREDIT R 16 S 384 in the cycle before link_up is first seen high answered "
+          "%d beside PORT_STATUS 0x%x, expected OKAY with bits 0 and 3 clear (interface "
+          "section 7.3)",
+          what, y.write->resp, y.read->rdata);
+  h.run_until([&] { return b.adv->ended(); }, 2000, "the advertisement after the edges");
+  if (b.adv->up_at != rise)
+    error("testbench: %s: input %d up @%llu, planned @%llu", what, b.in,
+          (unsigned long long)b.adv->up_at, (unsigned long long)rise);
+  b.adv.reset();
+  h.link[b.in].pin = nullptr;
+  credit = h.read_ok(b.credit_reg);
+  if (credit != high_credit)
+    error("%s: port %d PORT_CREDIT reads 0x%08x, expected 0x%08x", what, b.in, credit,
+          high_credit);
+  info("%s: taken @%llu as link_up fell and @%llu before it rose", what,
+       (unsigned long long)fall, (unsigned long long)(rise - 1));
+  h.drain();
+  h.read_log();
+}
+
+// Sub-cases of the bounds of PORT_STATUS bit 3 on local input 1 toward
+// endpoint output 0. Each one reads bit 3 in a cycle that stores a flit,
+// raises PORT_CREDIT writes beside PORT_STATUS reads between the bounds, and
+// then writes a new R and S that the next link-up must advertise.
+void test_credit_release(Harness& h) {
+  config_switch(h, {kEndpoint, kLocal});
+  set_neighbor_delays(h);
+  h.start();
+  ReleaseBench b(h, 1, 0);
+  Sender& src = h.tx[b.in];
+  h.write_ok(reg::kRxTimeout, kLongTimeout);
+
+  uint64_t flits_seen = src.flits_sent;
+  h.hooks.push_back([&] {
+    if (src.flits_sent != flits_seen) b.stored.push_back(h.cycle);
+    flits_seen = src.flits_sent;
+    const PortSense& s = h.port_seen(b.out);
+    if (b.offered == 0 && s.out_valid && s.out.head && s.out.data[2] == b.watched)
+      b.offered = h.cycle;
+    if (b.adv) b.adv->tick();
+  });
+  h.rx[b.out].on_flit = [&](const Flit& f) {
+    if (f.tail) b.tail_out = h.cycle;
+  };
+
+  release_open(b);
+  release_unroutable(b);
+  release_discarded(b);
+  release_discard_sweep(b);
+  release_edges(b);
+
+  h.rx[b.out].on_flit = nullptr;
+  h.write_ok(reg::kRxTimeout, MR_RST_RX_TIMEOUT);
+  TrafficOpts o;
+  o.packets_per_port = 100;
+  random_traffic(h, o);
   h.finish();
 }
 

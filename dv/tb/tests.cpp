@@ -98,6 +98,7 @@ void test_reset_one(Harness& h);
 void test_cong_down(Harness& h);
 void test_credit_buffered(Harness& h);
 void test_timeout_held(Harness& h);
+void test_credit_release(Harness& h);
 
 namespace {
 
@@ -196,6 +197,7 @@ const Entry kTests[] = {
     {"cong-down", test_cong_down},
     {"credit-buffered", test_credit_buffered},
     {"timeout-held", test_timeout_held},
+    {"credit-release", test_credit_release},
 };
 
 }  // namespace
