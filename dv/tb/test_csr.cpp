@@ -5,6 +5,7 @@
 #include <deque>
 #include <functional>
 #include <memory>
+#include <string>
 
 #include "test_lib.h"
 
@@ -2632,38 +2633,8 @@ void test_reset_pulse(Harness& h) {
     }
 
     // every register at its reset value and no flit counted
-    struct {
-      uint16_t addr;
-      uint32_t want;
-      const char* name;
-    } resets[] = {
-        {reg::kId, 0x4d520001, "ID"},
-        {reg::kSwitchId, 0, "SWITCH_ID"},
-        {reg::kGroupCount, 1, "GROUP_COUNT"},
-        {reg::kGntCap, 0x36, "GNT_CAP"},
-        {reg::kRxTimeout, 0x400, "RX_TIMEOUT"},
-        {reg::kBankCtrl, 0x100, "BANK_CTRL"},
-        {reg::kTblAddr, 0, "TBL_ADDR"},
-        {reg::kIrqStatus, 0, "IRQ_STATUS"},
-        {reg::kIrqEnable, 0, "IRQ_ENABLE"},
-        {reg::kErrlogStatus, 0, "ERRLOG_STATUS"},
-        {reg::kErrlogData, 0, "ERRLOG_DATA"},
-        {reg::kAdaptBias, 0x20, "ADAPT_BIAS"},
-        {reg::kAdaptHyst, 0x8, "ADAPT_HYST"},
-        {reg::kLfsrSeed, 0x1, "LFSR_SEED"},
-        {reg::kRerouteTimeout, 0x40, "REROUTE_TIMEOUT"},
-        {reg::kMetricWeight, 0x100, "METRIC_WEIGHT"},
-        {reg::kCreditRef, 0x200, "CREDIT_REF"},
-        {reg::kCongCtrl, 0x40, "CONG_CTRL"},
-        {reg::kPortMaskLo, 0, "PORT_MASK_LO"},
-    };
-    for (auto& x : resets) {
-      uint32_t v = h.read_ok(x.addr);
-      if (v != x.want)
-        error("round %d: %s reads 0x%x after the one-cycle reset, expected 0x%x (interface "
-              "section 9)",
-              round, x.name, v, x.want);
-    }
+    std::string when = "after the one-cycle reset of round " + std::to_string(round);
+    check_reset_values(h, when.c_str());
     for (int p = 0; p < P; ++p) {
       uint32_t credit = h.read_ok(reg::port_reg(p, reg::kPortCredit));
       uint32_t want = p == credit_port ? reg::port_credit(new_reserve, new_shared) : 0x1800010;

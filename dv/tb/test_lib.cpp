@@ -542,4 +542,44 @@ void AdvertWatch::tick() {
   }
 }
 
+// ----------------------------------------------------------------------------
+// Global registers after a reset
+// ----------------------------------------------------------------------------
+void check_reset_values(Harness& h, const char* when) {
+  static const struct {
+    uint16_t addr;
+    uint32_t value;
+    const char* name;
+  } kResetValues[] = {
+      {reg::kId,              0x4d520001, "ID"},
+      {reg::kSwitchId,        0,          "SWITCH_ID"},
+      {reg::kGroupCount,      1,          "GROUP_COUNT"},
+      {reg::kGntCap,          0x36,       "GNT_CAP"},
+      {reg::kRxTimeout,       0x400,      "RX_TIMEOUT"},
+      {reg::kBankCtrl,        0x100,      "BANK_CTRL"},
+      {reg::kTblAddr,         0,          "TBL_ADDR"},
+      {reg::kIrqStatus,       0,          "IRQ_STATUS"},
+      {reg::kIrqEnable,       0,          "IRQ_ENABLE"},
+      {reg::kErrlogStatus,    0,          "ERRLOG_STATUS"},
+      {reg::kErrlogData,      0,          "ERRLOG_DATA"},
+      {reg::kAdaptBias,       0x20,       "ADAPT_BIAS"},
+      {reg::kAdaptHyst,       0x8,        "ADAPT_HYST"},
+      {reg::kLfsrSeed,        0x1,        "LFSR_SEED"},
+      {reg::kRerouteTimeout,  0x40,       "REROUTE_TIMEOUT"},
+      {reg::kMetricWeight,    0x100,      "METRIC_WEIGHT"},
+      {reg::kCreditRef,       0x200,      "CREDIT_REF"},
+      {reg::kCongCtrl,        0x40,       "CONG_CTRL"},
+      {reg::kCongSelLo,       0,          "CONG_SEL_LO"},
+      {reg::kCongSelHi,       0,          "CONG_SEL_HI"},
+      {reg::kPortRole0,       0,          "PORT_ROLE0"},
+      {reg::kPortMaskLo,      0,          "PORT_MASK_LO"},
+      {reg::kPortMaskHi,      0,          "PORT_MASK_HI"},
+  };
+  for (auto& r : kResetValues) {
+    uint32_t v = h.read_ok(r.addr);
+    if (v != r.value)
+      error("%s reads 0x%x %s, expected 0x%x (interface section 9)", r.name, v, when, r.value);
+  }
+}
+
 }  // namespace tb

@@ -116,6 +116,7 @@ void random_traffic(Harness& h, const TrafficOpts& o);
 void probe_outputs(Harness& h, const std::vector<int>& outs);
 void probe_all_outputs(Harness& h);
 void run_reading(Harness& h, uint64_t n);
+void check_reset_values(Harness& h, const char* when);
 TxPacket eject_packet(Harness& h, int in_port, int out_port, int cls, int length);
 void config_flat(Harness& h);
 TxPacket flat_packet(Harness& h, int in_port, int out_port, int cls, int length);

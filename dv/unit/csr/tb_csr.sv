@@ -284,6 +284,27 @@ module tb_csr;
     s_axi_rready = 1'b0;
   endtask
 
+  // write response and read data of accesses raised together
+  task automatic recv_both(output logic [1:0] bresp, output logic [31:0] data,
+                           output logic [1:0] rresp);
+    s_axi_bready = 1'b1;
+    s_axi_rready = 1'b1;
+    fork
+      begin
+        while (!s_axi_bvalid) @(negedge clk);
+        bresp = s_axi_bresp;
+      end
+      begin
+        while (!s_axi_rvalid) @(negedge clk);
+        data  = s_axi_rdata;
+        rresp = s_axi_rresp;
+      end
+    join
+    @(negedge clk);
+    s_axi_bready = 1'b0;
+    s_axi_rready = 1'b0;
+  endtask
+
   // One engine per channel pair runs every access, so the channel tasks
   // exist once and callers only queue a request and wait for its ticket.
   typedef struct {
@@ -562,20 +583,7 @@ module tb_csr;
     s_axi_awvalid = 1'b0;
     s_axi_wvalid  = 1'b0;
     s_axi_arvalid = 1'b0;
-    fork
-      begin
-        while (!s_axi_bvalid) @(negedge clk);
-        resp = s_axi_bresp;
-      end
-      begin
-        while (!s_axi_rvalid) @(negedge clk);
-        data  = s_axi_rdata;
-        rresp = s_axi_rresp;
-      end
-    join
-    @(negedge clk);
-    s_axi_bready = 1'b0;
-    s_axi_rready = 1'b0;
+    recv_both(resp, data, rresp);
     check(resp == OKAY, "first-cycle write response");
     check(rresp == OKAY && data == 32'h4d52_0001, $sformatf("first-cycle read %h", data));
     expect_read(A_SWITCH_ID, 32'h0015_0123);
@@ -826,22 +834,7 @@ module tb_csr;
 
     // cycle A + 2
     set_busy(port, buffered, !to_state);
-    s_axi_bready = 1'b1;
-    s_axi_rready = 1'b1;
-    fork
-      begin
-        while (!s_axi_bvalid) @(negedge clk);
-        bresp = s_axi_bresp;
-      end
-      begin
-        while (!s_axi_rvalid) @(negedge clk);
-        data  = s_axi_rdata;
-        rresp = s_axi_rresp;
-      end
-    join
-    @(negedge clk);
-    s_axi_bready = 1'b0;
-    s_axi_rready = 1'b0;
+    recv_both(bresp, data, rresp);
     set_busy(port, buffered, 1'b0);
 
     check(rresp == OKAY && data == want_status, $sformatf(
