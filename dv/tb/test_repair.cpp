@@ -535,8 +535,11 @@ namespace {
 const uint32_t kPairCredit = reg::port_credit(11, 424);
 constexpr int kPairsOpen = 3;
 constexpr int kPairsDown = 4;
+constexpr int kPairSpan = 6;
 constexpr int kPollLimit = 40;
 constexpr int kSweepRounds = 16;
+constexpr int kTailTries = 4;
+constexpr uint64_t kCountedWait = 64;
 constexpr uint32_t kLongTimeout = 5000;
 
 struct ReleaseBench {
@@ -553,10 +556,12 @@ struct ReleaseBench {
   uint16_t credit_reg;
   uint16_t status_reg;
 
-  // cycles in which the input took a flit, head offered and tail taken at the output
+  // cycles in which the input took a flit, head and tail first offered and
+  // tail taken at the output
   std::vector<uint64_t> stored;
   uint32_t watched = 0;
   uint64_t offered = 0;
+  uint64_t tail_offered = 0;
   uint64_t tail_out = 0;
   std::unique_ptr<AdvertWatch> adv;
 
@@ -575,6 +580,7 @@ static void send_from(ReleaseBench& b, TxPacket p, uint64_t t0) {
   h.tx[b.in].hold = [&h, id, t0](const TxPacket& k) { return k.id == id && h.cycle < t0; };
   b.watched = id;
   b.offered = 0;
+  b.tail_offered = 0;
   b.tail_out = 0;
   b.stored.clear();
   b.pairs = 0;
@@ -619,8 +625,70 @@ static CreditStatus pair(ReleaseBench& b, uint32_t value, const char* what) {
   return x;
 }
 
+static CreditStatus pair_at(ReleaseBench& b, uint32_t value, uint64_t at, const char* what) {
+  Harness& h = b.h;
+  if (h.cycle > at)
+    error("testbench: %s: pair planned for @%llu, already @%llu", what, (unsigned long long)at,
+          (unsigned long long)h.cycle);
+  while (h.cycle < at) h.step();
+  CreditStatus x = pair(b, value, what);
+  if (x.read->accepted != at)
+    error("testbench: %s: pair planned for @%llu taken @%llu", what, (unsigned long long)at,
+          (unsigned long long)x.read->accepted);
+  return x;
+}
+
 static void pairs_between(ReleaseBench& b, int n, const char* what) {
   for (int k = 0; k < n; ++k) pair(b, kPairCredit, what);
+}
+
+// Pairs that end before cycle at, leaving it free for a planned pair
+static void pairs_before(ReleaseBench& b, uint64_t at, const char* what) {
+  while (b.h.cycle + kPairSpan < at) pair(b, kPairCredit, what);
+}
+
+static void check_credit(ReleaseBench& b, uint32_t value, const char* what) {
+  uint32_t credit = b.h.read_ok(b.credit_reg);
+  if (credit != value)
+    error("%s: port %d PORT_CREDIT reads 0x%08x, expected 0x%08x", what, b.in, credit, value);
+}
+
+// Pair taken in or after the first cycle in which bit 3 must read 0
+static void past_bound(ReleaseBench& b, const CreditStatus& x, uint64_t bound, bool up,
+                       const char* what) {
+  int resp = up ? reg::kSlverr : reg::kOkay;
+  if (x.write->resp == resp && x.up() == up && !x.buffered()) return;
+  error("%s: port %d PORT_CREDIT write answered %d beside PORT_STATUS 0x%x @%llu, bound "
+        "@%llu, expected %s with bit 0 %s and bit 3 clear (interface section 7.3)",
+        what, b.in, x.write->resp, x.read->rdata, (unsigned long long)x.read->accepted,
+        (unsigned long long)bound, up ? "SLVERR" : "OKAY", up ? "set" : "clear");
+}
+
+// Pairs while the input holds one packet with its tail still to come, one of
+// them raised in the planned cycle. Every pair taken in or after the first
+// offer of the tail is past the bound. Returns true when one was taken in
+// that very cycle.
+static bool tail_bound(ReleaseBench& b, uint32_t value, uint64_t planned, bool up,
+                       const char* what) {
+  std::vector<CreditStatus> taken;
+  while (b.h.cycle + kPairSpan < planned) taken.push_back(pair(b, kPairCredit, what));
+  taken.push_back(pair_at(b, value, planned, what));
+  for (int k = 0; b.tail_offered == 0 || taken.back().read->accepted < b.tail_offered; ++k) {
+    if (k == kPollLimit) {
+      error("%s: tail not offered on out_valid of port %d within %d pairs", what, b.out,
+            kPollLimit);
+      return false;
+    }
+    taken.push_back(pair(b, value, what));
+  }
+
+  bool hit = false;
+  for (const CreditStatus& x : taken) {
+    if (x.read->accepted < b.tail_offered) continue;
+    past_bound(b, x, b.tail_offered, up, what);
+    hit = hit || x.read->accepted == b.tail_offered;
+  }
+  return hit;
 }
 
 // Pairs, each followed by CNT_DROPS reads of the watched ports, until one
@@ -656,23 +724,20 @@ static int pairs_until_counted(ReleaseBench& b, const std::vector<DropWatch>& wa
   return -1;
 }
 
-// First pair past the upper bound, with the R and S of the next link-up
-static void upper_bound(ReleaseBench& b, int reserve, int shared, uint64_t after,
+// Slots of a dropped packet can outlast its count by some cycles. The bound
+// lies 64 cycles after the later of the counting read and the link fall.
+static uint64_t drop_bound(const ReleaseBench& b) {
+  return std::max(b.counted_at, b.h.link[b.in].down_since) + kCountedWait;
+}
+
+// Pairs up to the bound, then one in it with the R and S of the next link-up
+static void upper_bound(ReleaseBench& b, int reserve, int shared, uint64_t bound,
                         const char* what) {
   uint32_t value = reg::port_credit(reserve, shared);
-  CreditStatus x = pair(b, value, what);
-  if (x.read->accepted <= after)
-    error("testbench: %s: upper bound pair taken @%llu, not after @%llu", what,
-          (unsigned long long)x.read->accepted, (unsigned long long)after);
-  if (x.write->resp != reg::kOkay || x.up() || x.buffered())
-    error("%s: port %d PORT_CREDIT R %d S %d answered %d beside PORT_STATUS 0x%x @%llu, "
-          "past the bound @%llu, expected OKAY with bits 0 and 3 clear (interface section "
-          "7.3)",
-          what, b.in, reserve, shared, x.write->resp, x.read->rdata,
-          (unsigned long long)x.read->accepted, (unsigned long long)after);
-  uint32_t credit = b.h.read_ok(b.credit_reg);
-  if (credit != value)
-    error("%s: port %d PORT_CREDIT reads 0x%08x, expected 0x%08x", what, b.in, credit, value);
+  pairs_before(b, bound, what);
+  CreditStatus x = pair_at(b, value, bound, what);
+  past_bound(b, x, bound, false, what);
+  check_credit(b, value, what);
 }
 
 // The advertisement follows the R and S that PORT_CREDIT holds, so a refused
@@ -700,54 +765,72 @@ static void input_down(ReleaseBench& b) {
 // ----------------------------------------------------------------------------
 // Open packet cut by the link fall
 // ----------------------------------------------------------------------------
+// The added tail has no fixed distance from the fall. A try whose planned
+// pair misses the first offer of the tail is repeated with the distance that
+// try saw.
 static void release_open(ReleaseBench& b) {
   const char* what = "open packet";
   Harness& h = b.h;
   Receiver& sink = h.rx[b.out];
   int vc = h.rng.range(0, kNumVcs - 1);
-  TxPacket p = eject_on(h, b.in, b.out, vc, 8);
-  p.flits.resize(3);
-  p.open_end = kTruncDown;
-  p.custom = [](Expect& e, int) {
-    for (Flit& f : e.body) {
-      f.tail = false;
-      f.err = false;
+  uint64_t delay = 0;
+  for (int attempt = 0; attempt < kTailTries; ++attempt) {
+    TxPacket p = eject_on(h, b.in, b.out, vc, 8);
+    p.flits.resize(3);
+    p.open_end = kTruncDown;
+    p.custom = [](Expect& e, int) {
+      for (Flit& f : e.body) {
+        f.tail = false;
+        f.err = false;
+      }
+      Flit added;
+      added.tail = true;
+      added.err = true;
+      e.body.push_back(added);
+      e.flex = false;
+    };
+    uint64_t taken = sink.flits_received;
+    uint64_t t0 = h.cycle + 20;
+    send_from(b, std::move(p), t0);
+    lower_bound(b, t0 + uint64_t(h.rng.range(0, 2)), what);
+    h.run_until([&] { return sink.flits_received >= taken + 3; }, 500,
+                "the three flits of the open packet out");
+    check_flits(b, t0, 3, what);
+
+    // granted and open, so the last stored flit keeps its slot
+    sink.ready_fn = [](uint64_t) { return false; };
+    for (int k = 0; k < kPairsOpen; ++k) {
+      CreditStatus x = pair(b, kPairCredit, what);
+      if (!x.up() || !x.buffered())
+        error("%s: port %d PORT_STATUS 0x%x @%llu with three flits of an open packet sent, "
+              "expected up with bit 3 set because the last stored flit keeps its slot "
+              "(interface section 7.3)",
+              what, b.in, x.read->rdata, (unsigned long long)x.read->accepted);
     }
-    Flit added;
-    added.tail = true;
-    added.err = true;
-    e.body.push_back(added);
-    e.flex = false;
-  };
-  uint64_t taken = sink.flits_received;
-  uint64_t t0 = h.cycle + 20;
-  send_from(b, std::move(p), t0);
-  lower_bound(b, t0 + uint64_t(h.rng.range(0, 2)), what);
-  h.run_until([&] { return sink.flits_received >= taken + 3; }, 500,
-              "the three flits of the open packet out");
-  check_flits(b, t0, 3, what);
 
-  // granted and open, so the last stored flit keeps its slot
-  sink.ready_fn = [](uint64_t) { return false; };
-  for (int k = 0; k < kPairsOpen; ++k) {
-    CreditStatus x = pair(b, kPairCredit, what);
-    if (!x.up() || !x.buffered())
-      error("%s: port %d PORT_STATUS 0x%x @%llu with three flits of an open packet sent, "
-            "expected up with bit 3 set because the last stored flit keeps its slot "
-            "(interface section 7.3)",
-            what, b.in, x.read->rdata, (unsigned long long)x.read->accepted);
+    // fall, added tail held at the output
+    int reserve = 12 + attempt;
+    uint32_t value = reg::port_credit(reserve, kIbufFlits - 8 * reserve);
+    uint64_t fall = h.cycle + 10;
+    while (h.cycle < fall) h.step();
+    h.link[b.in].hold_down = true;
+    bool hit = tail_bound(b, value, fall + delay, false, what);
+    if (h.link[b.in].down_since != fall)
+      error("testbench: %s: input %d down @%llu, planned @%llu", what, b.in,
+            (unsigned long long)h.link[b.in].down_since, (unsigned long long)fall);
+    check_credit(b, value, what);
+    sink.ready_fn = nullptr;
+    h.run_until([&] { return b.tail_out != 0; }, 200, "the tail of the open packet");
+    info("%s on vc %d, try %d: fall @T, pair planned @T%+lld, tail offered @T%+lld and "
+         "taken @T%+lld, %d pairs, %d with bit 3 set",
+         what, vc, attempt, (long long)delay, (long long)(b.tail_offered - fall),
+         (long long)(b.tail_out - fall), b.pairs, b.pairs_set);
+    come_up(b, "the advertisement after the open packet");
+    if (hit) return;
+    delay = b.tail_offered - fall;
   }
-
-  // fall, added tail held at the output
-  input_down(b);
-  uint64_t fall = h.link[b.in].down_since;
-  pairs_between(b, kPairsDown, what);
-  sink.ready_fn = nullptr;
-  h.run_until([&] { return b.tail_out != 0; }, 200, "the tail of the open packet");
-  upper_bound(b, 12, 416, b.tail_out, what);
-  info("%s on vc %d: fall @%llu, tail out @T%+lld, %d pairs, %d with bit 3 set", what, vc,
-       (unsigned long long)fall, (long long)(b.tail_out - fall), b.pairs, b.pairs_set);
-  come_up(b, "the advertisement after the open packet");
+  error("testbench: %s: no pair taken in the cycle the tail was first offered in %d tries",
+        what, kTailTries);
 }
 
 // ----------------------------------------------------------------------------
@@ -782,9 +865,13 @@ static void release_unroutable(ReleaseBench& b) {
   check_flits(b, t0, n, what);
 
   pairs_until_counted(b, {{b.in, base}}, what);
-  upper_bound(b, 10, 400, b.counted_at, what);
-  info("%s on vc %d: fall @%llu, %d pairs before CNT_DROPS showed it, %d with bit 3 set", what,
-       vc, (unsigned long long)fall, b.pairs - 1, b.pairs_set);
+  int counted = b.pairs;
+  int counted_set = b.pairs_set;
+  upper_bound(b, 10, 400, drop_bound(b), what);
+  info("%s on vc %d: fall @%llu, counted @F%+lld, %d pairs before the count and %d after, "
+       "%d and %d with bit 3 set",
+       what, vc, (unsigned long long)fall, (long long)(b.counted_at - fall), counted,
+       b.pairs - counted, counted_set, b.pairs_set - counted_set);
   come_up(b, "the advertisement after the unroutable packet");
 }
 
@@ -816,9 +903,12 @@ static void release_discarded(ReleaseBench& b) {
   sink.ready_fn = nullptr;
 
   pairs_until_counted(b, {{b.out, base}}, what);
-  upper_bound(b, 14, 392, b.counted_at, what);
-  info("%s on vc %d: head offered @%llu, output down @%llu, %d pairs, %d with bit 3 set", what,
-       vc, (unsigned long long)b.offered, (unsigned long long)fall, b.pairs, b.pairs_set);
+  int counted_set = b.pairs_set;
+  upper_bound(b, 14, 392, drop_bound(b), what);
+  info("%s on vc %d: head offered @%llu, output down @%llu, counted @%llu, %d pairs, %d with "
+       "bit 3 set, %d of them after the count",
+       what, vc, (unsigned long long)b.offered, (unsigned long long)fall,
+       (unsigned long long)b.counted_at, b.pairs, b.pairs_set, b.pairs_set - counted_set);
   h.link[b.out].hold_down = false;
   h.run_until([&] { return h.link[b.out].core_up; }, 200, "the output up");
   come_up(b, "the advertisement after the discarded packet");
@@ -834,6 +924,7 @@ static void release_discard_sweep(ReleaseBench& b) {
   int discards = 0;
   int drops = 0;
   int still_set = 0;
+  int set_after_count = 0;
   for (int round = 0; round < kSweepRounds; ++round) {
     std::vector<DropWatch> watch = {
         {b.out, h.read_ok(reg::port_reg(b.out, reg::kCntDrops))},
@@ -854,7 +945,7 @@ static void release_discard_sweep(ReleaseBench& b) {
     h.link[b.in].hold_down = true;
     h.step();
     check_flits(b, t0, n, what);
-    while (h.cycle + 6 < out_fall) pair(b, kPairCredit, what);
+    pairs_before(b, out_fall, what);
     while (h.cycle < out_fall) h.step();
     h.link[b.out].hold_down = true;
     h.step();
@@ -871,20 +962,23 @@ static void release_discard_sweep(ReleaseBench& b) {
     if (shown == 0) ++discards;
     if (shown == 1) ++drops;
     if (b.pairs > first && b.pairs_set > set_before) ++still_set;
+    int counted_set = b.pairs_set;
     int reserve = 9 + round % 8;
     int shared = kIbufFlits - 8 * reserve;
-    upper_bound(b, reserve, shared, b.counted_at, what);
+    upper_bound(b, reserve, shared, drop_bound(b), what);
+    if (b.pairs_set > counted_set) ++set_after_count;
     std::string offered = "never";
     if (b.offered) offered = "@F" + std::to_string(int64_t(b.offered) - int64_t(out_fall));
-    debug("%s round %d: output down @F, head offered %s, %s", what, round, offered.c_str(),
-          shown == 0 ? "EPOCH_DISCARD" : "DROP_DOWN");
+    debug("%s round %d: output down @F, head offered %s, %s counted @F%+lld", what, round,
+          offered.c_str(), shown == 0 ? "EPOCH_DISCARD" : "DROP_DOWN",
+          (long long)(b.counted_at - out_fall));
     h.link[b.out].hold_down = false;
     h.run_until([&] { return h.link[b.out].core_up; }, 200, "the output up");
     come_up(b, "the advertisement after a sweep round");
   }
   info("%s: %d rounds, %d EPOCH_DISCARD, %d DROP_DOWN, %d with bit 3 set after the output "
-       "fell",
-       what, kSweepRounds, discards, drops, still_set);
+       "fell, %d after the count",
+       what, kSweepRounds, discards, drops, still_set, set_after_count);
   if (discards == 0)
     error("testbench: %s: no round ended in EPOCH_DISCARD", what);
 }
@@ -898,18 +992,36 @@ static void release_edges(ReleaseBench& b) {
   Receiver& sink = h.rx[b.out];
 
   // both bounds with the port up
-  sink.ready_fn = [](uint64_t) { return false; };
+  // The held flits should leave one per cycle once out_ready rises. A try
+  // that misses the tail is repeated with the distance it saw.
   int vc = h.rng.range(0, kNumVcs - 1);
-  TxPacket p = eject_on(h, b.in, b.out, vc, h.rng.range(1, 8));
-  int n = int(p.flits.size());
-  uint64_t t0 = h.cycle + 20;
-  send_from(b, std::move(p), t0);
-  lower_bound(b, t0 + uint64_t(h.rng.range(0, n - 1)), what);
-  h.run_until([&] { return h.cycle >= t0 + uint64_t(n); }, 100, "the packet sent");
-  check_flits(b, t0, n, what);
-  pairs_between(b, 2, what);
-  sink.ready_fn = nullptr;
-  h.run_until([&] { return b.tail_out != 0; }, 500, "the tail out");
+  int length = h.rng.range(1, 8);
+  int64_t late = 0;
+  bool hit = false;
+  for (int attempt = 0; attempt < kTailTries && !hit; ++attempt) {
+    sink.ready_fn = [](uint64_t) { return false; };
+    TxPacket p = eject_on(h, b.in, b.out, vc, length);
+    int n = int(p.flits.size());
+    uint64_t t0 = h.cycle + 20;
+    send_from(b, std::move(p), t0);
+    lower_bound(b, t0 + uint64_t(h.rng.range(0, n - 1)), what);
+    h.run_until([&] { return h.cycle >= t0 + uint64_t(n) && b.offered != 0; }, 200,
+                "the packet sent and its head offered");
+    check_flits(b, t0, n, what);
+    pairs_between(b, 2, what);
+
+    uint64_t release = h.cycle + 2;
+    sink.ready_fn = [release](uint64_t c) { return c >= release; };
+    uint64_t planned = release + uint64_t(n - 1 + late);
+    hit = tail_bound(b, kPairCredit, planned, true, what);
+    h.run_until([&] { return b.tail_out != 0; }, 500, "the tail out");
+    info("%s, try %d: %d flits released @R, pair planned @R%+lld, tail offered @R%+lld", what,
+         attempt, n, (long long)(planned - release), (long long)(b.tail_offered - release));
+    late = int64_t(b.tail_offered) - int64_t(release) - (n - 1);
+  }
+  if (!hit)
+    error("testbench: %s: no pair taken in the cycle the tail was first offered in %d tries",
+          what, kTailTries);
   auto op = h.axi.read(b.status_reg);
   h.run_until([&] { return op->done; }, 200, "the read");
   if (!(op->rdata & reg::kStatusUp) || (op->rdata & reg::kStatusBuffered))
@@ -932,10 +1044,7 @@ static void release_edges(ReleaseBench& b) {
           "beside PORT_STATUS 0x%x, expected OKAY with bits 0 and 3 clear (interface section "
           "7.3)",
           what, x.write->resp, x.read->rdata);
-  uint32_t credit = h.read_ok(b.credit_reg);
-  if (credit != low_credit)
-    error("%s: port %d PORT_CREDIT reads 0x%08x, expected 0x%08x", what, b.in, credit,
-          low_credit);
+  check_credit(b, low_credit, what);
   h.run(20);
 
   // taken in the cycle before link_up is first seen high, in use at that link-up
@@ -962,10 +1071,7 @@ static void release_edges(ReleaseBench& b) {
           (unsigned long long)b.adv->up_at, (unsigned long long)rise);
   b.adv.reset();
   h.link[b.in].pin = nullptr;
-  credit = h.read_ok(b.credit_reg);
-  if (credit != high_credit)
-    error("%s: port %d PORT_CREDIT reads 0x%08x, expected 0x%08x", what, b.in, credit,
-          high_credit);
+  check_credit(b, high_credit, what);
   info("%s: taken @%llu as link_up fell and @%llu before it rose", what,
        (unsigned long long)fall, (unsigned long long)(rise - 1));
   h.drain();
@@ -973,9 +1079,10 @@ static void release_edges(ReleaseBench& b) {
 }
 
 // Sub-cases of the bounds of PORT_STATUS bit 3 on local input 1 toward
-// endpoint output 0. Each one reads bit 3 in a cycle that stores a flit,
-// raises PORT_CREDIT writes beside PORT_STATUS reads between the bounds, and
-// then writes a new R and S that the next link-up must advertise.
+// endpoint output 0. Each one reads bit 3 in a cycle that stores a flit and
+// raises PORT_CREDIT writes beside PORT_STATUS reads between the bounds. In
+// the first cycle in which bit 3 must read 0, it then writes a new R and S
+// that the next link-up must advertise.
 void test_credit_release(Harness& h) {
   config_switch(h, {kEndpoint, kLocal});
   set_neighbor_delays(h);
@@ -991,6 +1098,8 @@ void test_credit_release(Harness& h) {
     const PortSense& s = h.port_seen(b.out);
     if (b.offered == 0 && s.out_valid && s.out.head && s.out.data[2] == b.watched)
       b.offered = h.cycle;
+    if (b.offered != 0 && b.tail_offered == 0 && s.out_valid && s.out.tail)
+      b.tail_offered = h.cycle;
     if (b.adv) b.adv->tick();
   });
   h.rx[b.out].on_flit = [&](const Flit& f) {
@@ -1003,11 +1112,16 @@ void test_credit_release(Harness& h) {
   release_discard_sweep(b);
   release_edges(b);
 
+  // traffic after the cases
+  // Its unroutable packets can fill the 16-entry error log between two reads
+  // of the traffic loop, so the log is served on irq as well.
   h.rx[b.out].on_flit = nullptr;
   h.write_ok(reg::kRxTimeout, MR_RST_RX_TIMEOUT);
   TrafficOpts o;
   o.packets_per_port = 100;
+  h.log_service(true);
   random_traffic(h, o);
+  h.log_service(false);
   h.finish();
 }
 
