@@ -2026,7 +2026,7 @@ while the input buffer holds flits (the Interface Specification, sections
 and 7.2), a one-cycle reset from the random start state (section 9) and a
 link fall just before a count-0 message is due (sections 4.3 and 8). Each
 test except top2-credit-release failed on the RTL before these repairs, for
-the reason given in the last column, and passes on this release.
+the reason given in the last column, and every one passes on this release.
 
 =====================  ================================  ===========================================
 Test                   Case                              Failed before the repair on
@@ -2045,13 +2045,25 @@ top2-credit-buffered   Local input 1 holds 512 flits at  The write answered OKAY
                        and advertised as 11 and 424. A
                        read and a write accepted in one
                        cycle must agree on bit 3
-top2-credit-release    Bit 3 at its bounds and the       Not run on the RTL before the repair
-                       write after them, for an open
-                       packet truncated at link-down, a
-                       packet dropped as UNROUTABLE, a
-                       packet discarded at a down
-                       output and writes at the link
-                       edges
+top2-credit-release    Bit 3 at its bounds for an open   Not run on the RTL before the repair. Its
+                       packet truncated at link-down, a  first form expected bit 3 at 0 as soon as
+                       packet dropped as UNROUTABLE, a   a drop was counted and failed on seeds 1,
+                       packet discarded at a down        3 and 5, because a drop at the input is
+                       output, 16 rounds of output       counted before its slots are released.
+                       falls that end in EPOCH_DISCARD   Section 7.3 now bounds the fall 64 cycles
+                       or DROP_DOWN, and a packet that   after the count and the link fall, and
+                       leaves while the port is up. A    seeds 1 to 24 pass
+                       pair accepted in the cycle the
+                       tail is first offered, or 64
+                       cycles after the later of the
+                       counting read and the input's
+                       link fall, must read bit 3 at 0,
+                       and a write then is taken and
+                       advertised. A read and a write
+                       accepted in one cycle must agree
+                       on bit 3 at every step, and
+                       writes at both link edges are
+                       checked
 top2-timeout-held      A head that ends an open packet,  No TRUNC_TIMEOUT, the second flit taken
                        or meets the pending timeout of   into the packet, which left whole, and no
                        its VC, with its second flit two  STRAY_FLIT, at RX_TIMEOUT 1 only
@@ -2090,6 +2102,14 @@ count of stored flits in every cycle. unit-csr checks PORT_STATUS bit 3
 from its stimulus and accepts a PORT_CREDIT write and a PORT_STATUS read in
 one cycle while bit 3 or bit 0 changes at that edge, in both directions.
 Each new unit case failed on the RTL before the repair.
+
+With the repairs in place, 13 randomised and link-edge tests (random,
+credit-buffered, timeout-held, credit-shared, credit-pool, in-down,
+in-down-tail, timeout, pool-ovf, link-edge-flit, link-edge-credit,
+reset-busy and trunc-eight) were run at TILE_DIM 2 with seeds 2 to 9, two at
+a time. All 104 runs passed, with no watchdog stop and no packet lost or
+duplicated. top2-reset-one passed on seeds 1 to 8 and top2-credit-release on
+seeds 1 to 24.
 
 3 Full-size runs
 ================
