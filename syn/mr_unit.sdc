@@ -14,14 +14,21 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # hang on the same clock tree as this unit's own flops. They are timed from a
 # virtual clock whose source latency stands for that tree's insertion delay,
 # so that hold repair does not pad the capturing flops against an ideal
-# launch edge. 70 ps is just under the earliest sink of a unit tree at the
-# slow corner (74 ps in mr_ibuf_dispatch, 60 to 90 ps at the fast corner).
-# The latency must be given as source latency, because the tool drops the
-# network latency of a virtual clock once the clocks are propagated.
-set send_latency 70
+# launch edge. The latency must be given as source latency, because the tool
+# drops the network latency of a virtual clock once the clocks are
+# propagated.
+#
+# Setup launches at 70 ps, just under the earliest sink of a unit tree at the
+# slow corner (74 ps in mr_ibuf_dispatch). Hold launches at 35 ps, just under
+# the earliest sink of a unit tree at the fast corner (38.8 ps in mr_vcsel).
+# OpenSTA has no input delay per corner, so the fast-corner hold values are
+# also applied at the slow corner, where they are conservative.
+set send_latency     70
+set send_latency_min 35
 
 create_clock -name clk_send -period $clk_period
-set_clock_latency -source $send_latency [get_clocks clk_send]
+set_clock_latency -source -max $send_latency     [get_clocks clk_send]
+set_clock_latency -source -min $send_latency_min [get_clocks clk_send]
 
 # ----------------------------------------------------------------------------
 # Boundary budget
@@ -31,14 +38,15 @@ set_clock_latency -source $send_latency [get_clocks clk_send]
 # gives the sender 30 % of the period for clock to output, a ready term and
 # the wire, and the maximum output delay keeps the same share for the
 # receiver's first stage. The minimum input delay is just under the fastest
-# clock to output of a flop at the slow corner (69 ps for DFFHQNx1), and the
-# minimum output delay stands for a receiving flop with no logic before it.
-# Both input delays count from clk_send, so every input path, setup and hold,
-# starts send_latency later than before and no setup budget grows. Outputs
-# keep the ideal clk, as the receiving unit's tree is left out.
+# clock to output of a flop at the fast corner (32 ps for DFFHQNx1 at the
+# smallest slew and load), and the minimum output delay stands for a
+# receiving flop with no logic before it. Both input delays count from
+# clk_send, so every input path starts at the sender's clock and no setup
+# budget grows. Outputs keep the ideal clk, as the receiving unit's tree is
+# left out.
 set in_max_pct  0.30
 set out_max_pct 0.30
-set in_min      60
+set in_min      30
 set out_min     0
 
 set data_inputs [all_inputs -no_clocks]
