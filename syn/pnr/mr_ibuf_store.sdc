@@ -7,15 +7,12 @@ source $::env(MR_UNIT_SDC)
 # ----------------------------------------------------------------------------
 # Sending unit
 # ----------------------------------------------------------------------------
-# The shared SDC launches the inputs at 70 ps, just under the earliest sink
-# of a small unit tree. The 24 RAM macros of this unit give it a 149 um die
-# and a tree whose earliest sinks lie at about 200 ps at the fast corner and
-# 280 ps at the slow corner, so against 70 ps even a port that drives a flop
-# with no logic between failed hold by 164 ps. The sender is placed just
-# under this unit's own earliest sink at the fast corner instead. The
-# maximum input delays are kept, so the input paths lose 120 ps of setup
-# slack, and the macro pins keep their full hold check against their later
-# clock.
+# The 24 RAM macros give this unit a 149 um die and a tree whose sinks lie at
+# about 200 to 330 ps at the fast corner and 280 to 420 ps at the slow corner.
+# Setup launches the inputs at 190 ps instead of 70 ps, so the input paths
+# lose 120 ps of setup slack against a later sender. Hold keeps the launch of
+# the shared SDC, because the senders (mr_rx and mr_ibuf_dispatch) have their
+# own small trees, and the hold repair of this unit pads its inputs.
 set send_latency_store 190
 
-set_clock_latency -source $send_latency_store [get_clocks clk_send]
+set_clock_latency -source -max $send_latency_store [get_clocks clk_send]
