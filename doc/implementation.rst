@@ -66,9 +66,10 @@ table.
 Item                        Value                                        Reason
 ==========================  ===========================================  =============================================================================
 Clock clk                   2,353 ps
-Virtual clock clk_send      Period of clk, source latency 70 ps          Sending flops and macros hang on the same tree as the capturing flops (below)
+Virtual clock clk_send      Period of clk, source latency 70 ps (max)    Sending flops and macros hang on the same tree as the capturing flops (below)
+                            and 35 ps (min)
 Inputs, maximum delay       30 % of the period (705.9 ps) from clk_send  Clock to output of the sender, a ready term and the wire
-Inputs, minimum delay       60 ps from clk_send                          Just under the fastest clock to output of a flop at WC (69 ps for DFFHQNx1)
+Inputs, minimum delay       30 ps from clk_send                          Just under the fastest clock to output of a flop at BC (32.2 ps for DFFHQNx1)
 Outputs, maximum delay      30 % of the period to clk                    First stage of the receiver
 Outputs, minimum delay      0 ps to clk                                  A receiving flop with no logic before it
 credit.charge_*, out.ready  50 % of the period, maximum, in and out      They cross between mr_col and mr_tx with no flop at either end
@@ -78,12 +79,18 @@ Output load                 2.0 fF                                       About f
 
 Counted from an ideal edge, the minimum input delay met capturing flops that
 see the propagated clock, and hold repair padded every input path by the
-insertion delay of the tree. 70 ps is just under the earliest sink of the
-mr_ibuf_dispatch tree at WC (74 ps, against 162 ps for its flit register,
-which sees 89 ps at BC). It must be given with -source, because the tool
-drops the network latency of a virtual clock once the clocks are
-propagated. Every input path therefore has 70 ps less setup slack than from
-the ideal edge. Units with a boundary of their own are listed in section 2.1.
+insertion delay of the tree. The source latency of clk_send stands for the
+tree of the sending unit instead. It must be given with -source, because the
+tool drops the network latency of a virtual clock once the clocks are
+propagated. Setup takes 70 ps, just under the earliest sink of the
+mr_ibuf_dispatch tree at WC (74 ps), so every input path has 70 ps less
+setup slack than from the ideal edge. Hold takes 35 ps, just under the
+earliest sink of any unit tree at BC (38.8 ps in mr_vcsel, section 2.12).
+OpenSTA sets an input delay and a source latency per analysis but not per
+corner, so the fast-corner values of the hold check also apply at WC, where
+they are conservative. A hold check from a unit input therefore starts at
+65 ps at both corners, and a setup check at 775.9 ps. Units with a boundary
+of their own are listed in section 2.1.
 
 1.3 RAM macros
 --------------
@@ -102,8 +109,10 @@ The units were synthesized on the revisions given in the following table
 with ``MAKEFLAGS=NUM_CORES=2`` (mr_rx without it) on the shared 8-core
 machine at a load average of 8 to 47, so the wall times are long against the
 CPU times. The netlists of revision 8b3d4de were timed again with the SDC of
-section 1.2, with the same worst paths. Every slack is taken with that SDC at
-WC with an ideal clock. Area includes the macros. Memory is the maximum
+section 1.2, with the same worst paths. Every slack is taken at WC with an
+ideal clock and with that SDC as it stood before the hold launch took
+fast-corner figures (minimum input delay 60 ps after a source latency of
+70 ps). No unit has been synthesized with the present values. Area includes the macros. Memory is the maximum
 resident set of the largest process, or for mr_ibuf, mr_tile_slot and
 mr_tile_slots the peak of the largest step in the flow log.
 
@@ -341,7 +350,11 @@ mr_col_out                        CORE_UTILIZATION 9, SDC of section 2.7.2      
 mr_col_alloc, mr_col_buf          SDC of section 2.7.2                                                             Crossings with no flop at either end
 mr_ibuf_window_ctrl, pick, entry  SDC of section 2.7.3                                                             Request choice from one part into the age pick of another
 mr_ibuf_window_count              SDC of section 2.7.3                                                             Count rule into the age pick of mr_ibuf_window_pick
-mr_ibuf_store                     SDC of section 2.9, clk_send at 190 ps                                           Clock tree of 24 RAM macros
+mr_ibuf_store                     SDC of section 2.9, clk_send at 190 ps for setup                                 Clock tree of 24 RAM macros
+mr_ibuf_store                     Hold buffer limit 100 %, legalizer displacement 80 um (PRE_CTS_TCL and           Hold buffers on the inputs, placed at RAM pins between macros (section 2.9)
+                                  PRE_GLOBAL_ROUTE_TCL ``syn/pnr/mr_ibuf_store.tcl``)
+mr_ibuf_dispatch                  Hold buffer limit 100 % (PRE_CTS_TCL and PRE_GLOBAL_ROUTE_TCL                    The flit register and the dispatch queue need hold buffers for about a third of the
+                                  ``syn/pnr/mr_ibuf_dispatch.tcl``)                                                instances against the hold launch of section 1.2
 mr_top                            SYNTH_HIERARCHICAL 1, SYNTH_MINIMUM_KEEP_SIZE 10000, ABC_AREA 1, DFF_MAP_FILE    Netlist tests (section 2.6)
                                   ``syn/pnr/mr_top_dff.v``
 ================================  ===============================================================================  ======================================================================================
@@ -486,6 +499,10 @@ Command                                    Action
 
 2.5 Results
 -----------
+
+The results of this section and of sections 2.10 and 2.11 were taken with
+the hold launch at 130 ps that section 1.2 gave before, and are kept as
+history. The results with the present constraints are those of section 2.12.
 
 The results stand for the RTL and flow files of revision 53769cb, which the
 later revisions leave unchanged except for mr_route (section 2.10). Each
@@ -704,14 +721,15 @@ One command, revision b38c045                      Synthesis 1,497,025 cells, 39
 2.7 Units not routed
 --------------------
 
-The units that have no result or fail, so that make pnr fails, are listed in
-the following table.
+Only the units of section 2.12 have results with the present constraints,
+so make pnr fails on every other unit until it is laid out again. The units
+that had no result or failed before the change are listed in the following
+table.
 
 ====================  ====  ================================================================================
 Unit                  Size  State
 ====================  ====  ================================================================================
 mr_cong               full  Detailed router out of memory in four runs, a miss with its best figure (section 2.7.1)
-mr_ibuf_dispatch      full  Not laid out since its fast start ports were removed (section 2.7.4)
 mr_ibuf_window_entry  full  Not laid out since the registered boundaries (section 2.7.3)
 mr_ibuf_window_fit    full  Not laid out since mr_ibuf_room moved into it (section 2.8)
 mr_ibuf_window_ctrl   full  Not laid out since the registered boundaries (section 2.7.3)
@@ -1058,48 +1076,46 @@ sources of the parts. This has not been done.
 2.9 Boundary of mr_ibuf_store
 -----------------------------
 
-mr_ibuf_store is laid out with ``syn/pnr/mr_ibuf_store.sdc``, which sets the
-source latency of clk_send to 190 ps instead of 70 ps and keeps every other
-budget of section 1.2. Its 24 RAM macros give it a 149 um die, whose flops
-see the clock at 200 to 233 ps at BC and 300 to 338 ps at WC and whose
-macros at 201 to 329 ps and 282 to 421 ps, about 100 ps of it in the wire
-from the clk pin on the top edge to the root buffers. The 70 ps of the shared
-SDC come from the 31 um die of mr_ibuf_dispatch, so every input started
-130 ps or more ahead of the earliest sink. The endpoints below the hold
-margin of 20 ps in the placement with the shared SDC, taken through clock
-tree synthesis again and timed with placement parasitics, are listed in the
-following table with the clock arrival at BC.
+Its 24 RAM macros give mr_ibuf_store a 148 um die, and its
+clock tree reaches its sinks at 104.7 to 208.4 ps at BC and 173.7 to
+282.8 ps at WC. Its inputs come from mr_rx and
+mr_ibuf_dispatch, which are laid out alone on trees of their own
+(mr_ibuf_dispatch from 62.4 ps at BC, section 2.12), so they take the hold
+launch of section 1.2 at 65 ps like every other unit, and the hold repair of
+the store pads its own input paths. The settings of the unit are listed in
+the following table.
 
-=========================================  ==============================  =====  =============  =============  =============
-Endpoints                                  Driven from                     At BC  Worst BC (ps)  Worst WC (ps)  Clock BC (ps)
-=========================================  ==============================  =====  =============  =============  =============
-Flit RAM write data                        wr.wr_data                      1,024  -199.7         -244.2         230 to 329
-Flit and link RAM read address and enable  look_slot, rd_en                83     -147.3         -194.6         203 to 304
-RAM write enable                           wr.wr_valid                     17     -87.4          -46.7          204 to 329
-Flops                                      release_*, look_*, wr.*, rst_n  361    -82.2          -164.1         204 to 228
-RAM pins                                   flops of the unit               69     -20.7          met            201 to 329
-=========================================  ==============================  =====  =============  =============  =============
+==================================  ========================================  ==================================================================
+Setting                             Value                                     Reason
+==================================  ========================================  ==================================================================
+Setup launch of clk_send (SDC)      190 ps, -max source latency               A later launch only costs setup slack, and the sinks of
+                                                                              mr_ibuf_dispatch lie at 124.6 to 143.1 ps at WC
+Hold buffer limit (hook)            100 % of the instances                    The write data, write enables and read addresses need
+                                                                              about a third of the instances in hold buffers
+Legalizer displacement (hook)       80 um, default 27 um                      Hold buffers are put at the RAM pins in the 4 um channels between
+                                                                              macros, which hold no rows
+==================================  ========================================  ==================================================================
 
-Ports that reach a flop with no logic between fail as well, by 82 ps at BC
-and 164 ps at WC from release_pool to wr.free_pool. A write register in
-front of the flit RAM would leave those paths failing, would still see the
-later clock of the macros, and would add a cycle to every flit write. The
-senders hang on the same balanced tree, so the unit SDC applies the rule of
-section 1.2 to this tree and puts the sender just under its earliest sink
-at BC, about 200 ps. That is the earlier corner, so hold is not eased past
-the unit's own tree at either corner, and the input paths lose another
-120 ps of setup slack. The RAM clock pins lie up to 130 ps after the flops
-and keep their full hold check (a flat 50 ps at both corners), so the write
-data still needs hold buffers. The earlier runs of mr_ibuf_store are listed
-in the following table.
+Before the hold repair at the clock tree, 2,883 endpoints failed hold, the
+worst the write data of a flit RAM macro at -309.5 ps with the margin of
+20 ps. 5,951 hold buffers (5.1 % more area) closed them, and global routing
+found no hold violation. The input paths of the store have 120 ps less setup
+slack than with the shared SDC. mr_rx has not been laid out with the present
+constraints, so its tree has not been compared with the 190 ps.
+
+The earlier runs of mr_ibuf_store are listed in the following table. Before
+the present SDC the store launched its inputs at 190 ps for hold as well, a
+launch 250 ps after the edge, which the trees of its senders did not give.
 
 ======================================  ==========================================================================  ==================================================
 Run                                     Best figure                                                                 End
 ======================================  ==========================================================================  ==================================================
-Shared SDC                              Hold -86.4 ps after 3,446 buffers                                           Hold repair at the clock tree stopped (RSZ-0060)
+Shared SDC, hold launch at 130 ps       Hold -86.4 ps after 3,446 buffers                                           Hold repair at the clock tree stopped (RSZ-0060)
 Unit SDC on the placement of that run   Hold met at both corners with 1,172 buffers (1,940 at a latency of 150 ps)  Trial only
 Unit SDC, first run                     1,155 hold buffers at 670 endpoints, no violation after global routing      Killed out of memory at 8.5 GB in detailed routing
-Unit SDC, second run, previous release  Passed at 9.4 GB, carried on from global routing in a second step           Laid out again on this release
+Unit SDC, second run, previous release  Passed at 9.4 GB, carried on from global routing in a second step           Hold launch at 250 ps (section 2.5)
+Hold launch at 65 ps, limit 100 %       Hold met at the clock tree with 5,951 buffers                               Detailed placement stopped (DPL-0036), 75 hold
+                                                                                                                    buffers left in the channels between macros
 ======================================  ==========================================================================  ==================================================
 
 2.10 Layouts of the RTL with the slot costing
@@ -1163,6 +1179,51 @@ Five units of section 2.10 (mr_vcsel, mr_adapt, mr_tx, mr_rx and mr_csr)
 were also laid out again on revision 96506db and gave the same slacks as
 that table. The run of mr_route was stopped by the out-of-memory killer in
 detailed routing beside other jobs.
+
+2.12 Layouts with the fast-corner hold launch
+---------------------------------------------
+
+The hold launch of section 1.2 moved from 130 ps to 65 ps after the edge,
+and the units listed below were laid out again with it on the RTL of this
+release, each with ``PNR_CORES=3 scripts/pnr.sh UNIT``, one large layout at
+a time with at most one small one beside it. Every other unit has no result
+with the present constraints, because the change voids every manifest, and
+its figures in sections 2.5, 2.10 and 2.11 were taken with the launch at
+130 ps (250 ps for mr_ibuf_store). The results are listed in the following
+table as printed by ``scripts/pnr_report.sh``, with slacks in ps.
+
+====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  =======  ========
+Unit                  Size  Cells   Area (um2)  Util.   Unrouted  DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time    Memory   Verdict
+====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  =======  ========
+mr_vcsel              full  1,011   104.7       48.3 %  0         0    865.0     42.9     1,268.0   23.8     7 min   2.6 GB   pass
+mr_adapt              full  6,612   676.1       43.3 %  0         0    330.5     32.5     825.6     21.0     12 min  2.7 GB   pass
+mr_ibuf_dispatch      full  3,104   391.5       56.5 %  0         0    439.8     32.2     679.3     25.2     4 min   1.8 GB   pass
+mr_ibuf_free          full  1,068   1,218.9     41.6 %  0         0    1,202.6   21.1     1,401.6   52.8     5 min   1.8 GB   pass
+mr_ibuf_store         full  21,571  9,008.1     43.3 %  0         0    232.3     26.7     897.3     93.3     65 min  9.6 GB   pass
+mr_ibuf_window_ctrl   full  33,490  3,929.0     47.3 %  0         0    -252.6    46.2     91.8      83.9     67 min  11.4 GB  fail
+====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  =======  ========
+
+mr_ibuf_window_ctrl fails setup at WC from choice_tag to sel_pool, a path
+from an input to an output that takes the shared budgets at both ends, and
+into req_cand against clk_recv. mr_route has not been laid out with the
+present constraints.
+
+The clock sinks of each unit, read from the routed block with
+report_clock_latency, are listed in the following table. The hold launch of
+section 1.2 must lie under the earliest sink of every unit at BC.
+
+====================  ============  ============  ============  ============
+Unit                  Earliest BC   Latest BC     Earliest WC   Latest WC
+                      (ps)          (ps)          (ps)          (ps)
+====================  ============  ============  ============  ============
+mr_vcsel              38.8          42.2          76.0          83.5
+mr_adapt              55.1          62.5          106.9         119.6
+mr_ibuf_dispatch      62.4          73.3          124.6         143.1
+mr_ibuf_free          52.8          71.1          92.5          116.4
+mr_ibuf_store         104.7         208.4         173.7         282.8
+====================  ============  ============  ============  ============
+
+The sinks of mr_ibuf_window_ctrl were not read.
 
 3 Testbench build
 =================
