@@ -45,11 +45,8 @@ core runs on one 425 MHz clock and is configured over a 32-bit AXI4-Lite port.
 ## Measured results
 
 The figures below were measured with seed 1 and GNT_CAP at 54 on a full-size
-model (TILE_DIM 8) of revision 00ddb46. The later RTL changes, among them
-the Valiant slot costing of mr_route (the Interface Specification, section
-5.7), and the registered request window, which adds one cycle from a route
-result to its request (the Microarchitecture document, section 3.1.6), were
-not measured at full size (the Verification document, section 9).
+model (TILE_DIM 8) of revision 00ddb46. The later RTL changes were not
+measured at full size (the Verification document, sections 3 and 9).
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -61,19 +58,25 @@ not measured at full size (the Verification document, section 9).
 | Every port idle, packets nonminimal | at most 2 % | 0.03 % (1 of 4,000) | make perf-adaptive |
 | Free list, tile arbiter and credit counter proofs | proved at small sizes | 8 of 8 proved unbounded, covers reached, on revision 86aba21, whose proved units this release leaves unchanged | make formal |
 
-Before the registered request window (revision 96506db) the TILE_DIM 2 tests
-(4 ports, seed 1, `bash dv/tb/run.sh 2 TEST 1`) gave 20 cycles at zero load,
-0.954 accepted, a 27-cycle hot-spot wait with 3 senders (also at GNT_CAP 128),
-100.0 % nonminimal (176 of 176) with the global port held and 0.00 % (0 of
-1,000) idle. With it, perf-latency gives 21 cycles and perf-uniform 0.948.
-These sizes do not stand for the requirement.
-
 ## Reduced radix for make pnr
 
-make pnr lays out every unit from one config and one SDC (syn/pnr.mk and
-syn/mr_unit.sdc). A unit of fewer than 40,000 cells at full size, mr_cong
-(37,032) among them, is taken whole at TILE_DIM 8, and a larger one at
-TILE_DIM 2 (4 ports) or by parts, as given in the following table.
+make pnr lays out every unit from the shared config and SDC (syn/pnr.mk and
+syn/mr_unit.sdc), and the parts listed below add settings, boundaries or
+flow hooks of their own in syn/pnr, where a UNIT.mk includes syn/pnr.mk and
+a UNIT.sdc sources syn/mr_unit.sdc (the Implementation document, section 2.1).
+
+| Unit or part | Files in syn/pnr | Change |
+|---|---|---|
+| mr_route | none (syn/pnr.mk) | Core utilization 30 %, macro halo 6 um |
+| mr_cong | mr_cong.mk, .tcl | Row banks kept, die and pin layers set, hold buffer limit 60 % |
+| mr_ibuf_store | mr_ibuf_store.mk, .sdc, .tcl | Setup launch of clk_send at 190 ps, hold buffer limit 100 %, legalizer displacement 80 um |
+| mr_ibuf_dispatch | mr_ibuf_dispatch.mk, .tcl | Hold buffer limit 100 % |
+| mr_col_alloc, _buf, _load, _out | mr_col_*.mk, .sdc | Budgets of the crossings with no flop at either end, core utilization 25 % and 9 % for _load and _out |
+| mr_ibuf_window_ctrl, _pick, _entry, _count | mr_ibuf_window_*.mk, .sdc | Budgets of the request choice |
+
+A unit of fewer than 40,000 cells at full size, mr_cong (37,032) among them,
+is taken whole at TILE_DIM 8, and a larger one at TILE_DIM 2 (4 ports) or by
+parts, as given in the following table.
 
 | Unit | Taken | Size |
 |---|---|---|
@@ -83,20 +86,18 @@ TILE_DIM 2 (4 ports) or by parts, as given in the following table.
 | mr_ibuf | as mr_ibuf_dispatch, _free, _route, _store, _order and the window parts _window_entry, _fit (with mr_ibuf_room), _ctrl, _count, _send and _pick | TILE_DIM 8 |
 | mr_col | as mr_col_alloc, mr_col_load, mr_col_buf and mr_col_out | TILE_DIM 8 |
 
-make pnr does not pass. Its results are listed in the following table. The
-RTL and flow files of the units in the first five rows have not changed
-since the revision given (the Implementation document, sections 2.5 to 2.11).
+make pnr does not pass. The hold launch of unit inputs now comes from
+fast-corner figures (65 ps after the edge, the Implementation document,
+section 1.2), which voids every earlier result (130 ps, sections 2.5 to
+2.11). The units laid out with it are listed below (section 2.12).
 
-| Unit or part | Routed clean at WC and BC | Worst setup slack at WC (ps) | Revision |
+| Unit or part | Routed clean at WC and BC | Setup WC; hold BC (ps) | Revision |
 |---|---|---|---|
-| mr_vcsel, mr_adapt, mr_tx, mr_ibuf_free, _route, _order, mr_col_load, mr_col_buf, mr_col_out, mr_tile_xbar | yes | 885.1, 344.6, 146.4, 1,204.6, 262.4, 579.0, 126.9, 312.4, 26.4, 192.0 | dbe78ef |
-| mr_rx, mr_route, mr_csr | yes | 263.7, 398.5, 617.8 | 1781acc, with the slot costing |
-| mr_ibuf_store, mr_tile_slots, mr_tile_rowbuf, mr_col_alloc | yes | 478.4, 394.5, 487.6, 25.8 | 53769cb |
-| mr_ibuf_window_send | yes | 2.7 | efaad53, with the registered window |
-| mr_ibuf_dispatch and five window parts (entry, fit with mr_ibuf_room, ctrl, count, pick) | not laid out with the registered window | none | before it, ctrl failed setup at WC by 50.3 ps (the Implementation document, section 2.7.3) |
-| mr_cong, full size | no, the detailed router outgrew memory in four runs | 461.6 after global routing (hold 40.8) | runs on the mr_cong RTL of this release |
-| mr_tx netlist from X in Icarus | passed (scripts/pnr_gate.sh) | | layout of the Implementation document, section 2.5 |
-| mr_top netlist at TILE_DIM 2 (make pnr-top) | passed as one command: synthesis 1,496,506 cells, equal traces from two random states over 1,518 cycles, top2-smoke passed | | 8b69943, before the registered window, not run on this RTL |
+| mr_vcsel, mr_adapt, mr_ibuf_dispatch, mr_ibuf_free, mr_ibuf_store | yes | 865.0, 330.5, 439.8, 1,202.6, 232.3; 42.9, 32.5, 32.2, 21.1, 26.7 | bbe7cf3 |
+| mr_ibuf_window_ctrl | no, setup fails at WC (choice_tag to sel_pool, a crossing budget) | -252.6; 46.2 | bbe7cf3 |
+| mr_route and every other unit | not laid out with the present SDC | | |
+| mr_tx netlist from X in Icarus | passed (scripts/pnr_gate.sh) on the layout with the earlier launch | | |
+| mr_top netlist at TILE_DIM 2 (make pnr-top) | passed on 8b69943, before the registered window, not run on this RTL | | |
 
 ## Known issues
 
@@ -110,20 +111,19 @@ since the revision given (the Implementation document, sections 2.5 to 2.11).
 | Age arbiter wait bound is 2 (N - 1) grants, tile wait bounds proved at TILE_DIM 2 only | A requester served once can win a tie at the saturated age again, and the tile bounds are only simulated at 4 and 8 (the Microarchitecture document, sections 3.7, 10.1 and 10.3). |
 | One mutant waived | M24 would need the route pipeline and mr_ibuf in one proof (the Verification document, section 6). |
 | Later packets behind packets that are never denied | Ordered packets, or packets without an alternate, that wait for a starved output or are held across a bank swap can fill the eight window places of their input VC, so later packets of that VC are neither denied nor moved until one leaves (the Interface Specification, section 5.6, and the Design Review, section 3, O3). |
-| Ordered packets kept in order within one class and input VC only | Ordered requests and responses of one pair, and a flow that enters on two input VCs, are not ordered against each other (the Verification document, section 1.1). |
-| Order across a change of path beyond the core | Packets of a flow that arrive on different inputs after an upstream path change are not ordered, so software or the endpoints must let the old path drain (the Design Review, section 3, O4). |
+| Order kept within one class and input VC, and within one path | Ordered requests and responses of one pair, a flow on two input VCs, and packets that arrive on different inputs after an upstream path change are not ordered against each other, so software or the endpoints must let an old path drain (the Verification document, section 1.1, and the Design Review, section 3, O4). |
 | Hierarchical block ports | Verilator 5.052 copies some unpacked array ports of a hierarchical block at a wrong offset, so mr_col_load stays flat (the Implementation document, section 3.2). |
 | Directed tests outside CI | top4-directed and top8-directed exceed their time targets, because the error log sets their pace (the Verification document, section 2.3). |
-| make pnr does not pass | mr_cong has no full-size result, and mr_ibuf_dispatch and five window parts have not been laid out since the registered window (the Implementation document, section 2.7). |
+| make pnr does not pass | Only five units are laid out with the fast-corner hold launch, mr_ibuf_window_ctrl fails setup at WC by 252.6 ps, and mr_cong has no full-size result (the Implementation document, sections 2.7 and 2.12). |
 | mr_top netlist reset from random states, not from X | The Icarus compile of the mr_top netlist did not fit in the memory of the machine, so only mr_tx is simulated from X (the Implementation document, section 2.3). |
 
 ## Build and test
 
 The EDA tools (Verilator, slang, Yosys, Verible, Icarus Verilog, SymbiYosys,
 eqy) must be on PATH. `.ci/run` installs the missing build tools from apt and
-runs `make ci`, which ends with `N passed, N failed`. A `.ci/run` on 26ebedc
-in a fresh clone passed all 106 entries in 16 minutes and 5,644 CPU seconds
-on 8 cores (the Verification document, section 9).
+runs `make ci`, which ends with `N passed, N failed`. A `.ci/run` on e0cb06e
+in a fresh clone, beside a layout, passed all 116 entries in 16 minutes on 8
+cores (the Verification document, section 9).
 
 | Target | Runs | In CI |
 |---|---|---|
