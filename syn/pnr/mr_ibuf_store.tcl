@@ -6,10 +6,9 @@
 # Clock tree and global routing (OpenROAD, PRE_CTS_TCL, PRE_GLOBAL_ROUTE_TCL)
 # ----------------------------------------------------------------------------
 # Every input is launched against the small tree of its sender, while the
-# flops and RAM macros of this unit see the clock 150 to 300 ps later at the
-# fast corner. The hold buffers on the write data, write enables and read
-# addresses pass the resizer's default limit of 20 % of the instances, so the
-# limit is raised.
+# flops and RAM macros of this unit sit deep in their own tree. The hold
+# buffers on the write data, write enables and read addresses pass the
+# resizer's default limit of 20 % of the instances, so the limit is raised.
 rename repair_timing_helper repair_timing_flow
 proc repair_timing_helper {args} {
   repair_timing_flow {*}$args -max_buffer_percent 100
