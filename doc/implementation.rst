@@ -82,9 +82,9 @@ see the propagated clock, and hold repair padded every input path by the
 insertion delay of the tree. The source latency of clk_send stands for the
 tree of the sending unit instead. It must be given with -source, because the
 tool drops the network latency of a virtual clock once the clocks are
-propagated. Setup takes 70 ps, just under the earliest sink of the
-mr_ibuf_dispatch tree at WC (74 ps), so every input path has 70 ps less
-setup slack than from the ideal edge. Hold takes 35 ps, just under the
+propagated. Setup takes 70 ps, under the earliest sink at WC of every unit
+laid out with these values (76.0 ps in mr_vcsel, section 2.12), so every
+input path has 70 ps less setup slack than from the ideal edge. Hold takes 35 ps, just under the
 earliest sink of any unit tree at BC (38.8 ps in mr_vcsel, section 2.12).
 OpenSTA sets an input delay and a source latency per analysis but not per
 corner, so the fast-corner values of the hold check also apply at WC, where
@@ -504,8 +504,7 @@ The results of this section and of sections 2.10 and 2.11 were taken with
 the hold launch at 130 ps that section 1.2 gave before, and are kept as
 history. The results with the present constraints are those of section 2.12.
 
-The results stand for the RTL and flow files of revision 53769cb, which the
-later revisions leave unchanged except for mr_route (section 2.10). Each
+The results stand for the RTL and flow files of revision 53769cb. Each
 unit was laid out with ``PNR_CORES=3 scripts/pnr.sh UNIT`` (two threads for
 some smaller units) in a copy of the repository of this release or the one
 before, beside up to three other layouts, simulations and a CI run on the
@@ -1078,18 +1077,18 @@ sources of the parts. This has not been done.
 
 Its 24 RAM macros give mr_ibuf_store a 148 um die, and its
 clock tree reaches its sinks at 104.7 to 208.4 ps at BC and 173.7 to
-282.8 ps at WC. Its inputs come from mr_rx and
-mr_ibuf_dispatch, which are laid out alone on trees of their own
-(mr_ibuf_dispatch from 62.4 ps at BC, section 2.12), so they take the hold
-launch of section 1.2 at 65 ps like every other unit, and the hold repair of
-the store pads its own input paths. The settings of the unit are listed in
+282.8 ps at WC. Its inputs come from mr_rx and mr_ibuf_dispatch, which are
+laid out alone on trees of their own (from 78.2 and 62.4 ps at BC, section
+2.12), so they take the hold launch of section 1.2 at 65 ps like every other
+unit, and the hold repair of the store pads its own input paths. The settings of the unit are listed in
 the following table.
 
 ==================================  ========================================  ==================================================================
 Setting                             Value                                     Reason
 ==================================  ========================================  ==================================================================
-Setup launch of clk_send (SDC)      190 ps, -max source latency               A later launch only costs setup slack, and the sinks of
-                                                                              mr_ibuf_dispatch lie at 124.6 to 143.1 ps at WC
+Setup launch of clk_send (SDC)      190 ps, -max source latency               A later launch only costs setup slack, and the senders' sinks
+                                                                              lie at 139.4 to 168.1 ps (mr_rx) and 124.6 to 143.1 ps
+                                                                              (mr_ibuf_dispatch) at WC
 Hold buffer limit (hook)            100 % of the instances                    The write data, write enables and read addresses need
                                                                               about a third of the instances in hold buffers
 Legalizer displacement (hook)       80 um, default 27 um                      Hold buffers are put at the RAM pins in the 4 um channels between
@@ -1100,8 +1099,9 @@ Before the hold repair at the clock tree, 2,883 endpoints failed hold, the
 worst the write data of a flit RAM macro at -309.5 ps with the margin of
 20 ps. 5,951 hold buffers (5.1 % more area) closed them, and global routing
 found no hold violation. The input paths of the store have 120 ps less setup
-slack than with the shared SDC. mr_rx has not been laid out with the present
-constraints, so its tree has not been compared with the 190 ps.
+slack than with the shared SDC. The latest sink of mr_rx at WC, 168.1 ps, is
+a flop of the write data that the store takes, so the setup launch of 190 ps
+lies 21.9 ps after every launch of that sender.
 
 The earlier runs of mr_ibuf_store are listed in the following table. Before
 the present SDC the store launched its inputs at 190 ps for hold as well, a
@@ -1124,8 +1124,10 @@ Hold launch at 65 ps, limit 100 %       Hold met at the clock tree with 5,951 bu
 The units listed below were laid out again, one or two at a time beside
 other work on the 8-core machine, with ``scripts/pnr.sh`` from the settings
 of section 2.1, on revisions dbe78ef (before the slot costing of mr_route)
-and 1781acc (mr_route, mr_rx and mr_csr). Their sources are unchanged in
-this release, as their manifests show. The figures are those printed by
+and 1781acc (mr_route, mr_rx and mr_csr). The RTL of mr_ibuf_dispatch,
+mr_rx and mr_csr has changed since, and their layouts on this release are
+given in section 2.12. The RTL of the other units is unchanged in this
+release. The figures are those printed by
 ``scripts/pnr_report.sh``, with slacks in ps. The mr_cong row is the
 TILE_DIM 4 run with the hold buffer limit of 60 %, which does not stand for
 the full-size unit (section 2.7.1).
@@ -1163,11 +1165,11 @@ and make pnr fails on mr_cong and four parts of the request window (section
 
 The parts of the registered request window (the Microarchitecture document,
 section 3.1.6) and mr_ibuf_dispatch are laid out one at a time from revision
-efaad53, whose RTL and flow files are those of this release, beside the CI
-runs of this release. mr_ibuf_window_send, whose boundary now ends at
-choice_q, routed clean and is listed in the following table. ctrl, pick,
-entry, count, fit and mr_ibuf_dispatch had no result when this release was
-taken.
+efaad53, whose RTL of these parts is that of this release, with the hold
+launch at 130 ps. mr_ibuf_window_send, whose boundary now ends at choice_q,
+routed clean and is listed in the following table. ctrl, pick, entry, count,
+fit and mr_ibuf_dispatch had no result from those runs, and the later
+layouts of ctrl and mr_ibuf_dispatch are given in section 2.12.
 
 ===================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  =======
 Unit                 Size  Cells   Area (um2)  Util.   Unrouted  DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time    Memory
@@ -1185,8 +1187,8 @@ detailed routing beside other jobs.
 
 The hold launch of section 1.2 moved from 130 ps to 65 ps after the edge,
 and the units listed below were laid out again with it on the RTL of this
-release, each with ``PNR_CORES=3 scripts/pnr.sh UNIT``, one large layout at
-a time with at most one small one beside it. Every other unit has no result
+release, each with ``scripts/pnr.sh UNIT`` at three or four flow threads
+(``PNR_CORES``), with at most two layouts at a time on the 8-core machine. Every other unit has no result
 with the present constraints, because the change voids every manifest, and
 its figures in sections 2.5, 2.10 and 2.11 were taken with the launch at
 130 ps (250 ps for mr_ibuf_store). The results are listed in the following
@@ -1199,14 +1201,18 @@ mr_vcsel              full  1,011   104.7       48.3 %  0         0    865.0    
 mr_adapt              full  6,612   676.1       43.3 %  0         0    330.5     32.5     825.6     21.0     12 min  2.7 GB   pass
 mr_ibuf_dispatch      full  3,104   391.5       56.5 %  0         0    439.8     32.2     679.3     25.2     4 min   1.8 GB   pass
 mr_ibuf_free          full  1,068   1,218.9     41.6 %  0         0    1,202.6   21.1     1,401.6   52.8     5 min   1.8 GB   pass
-mr_ibuf_store         full  21,571  9,008.1     43.3 %  0         0    232.3     26.7     897.3     93.3     65 min  9.6 GB   pass
+mr_rx                 full  10,776  1,344.1     45.4 %  0         0    295.8     41.0     720.3     45.2     11 min  4.0 GB   pass
+mr_csr                td2   19,681  2,562.3     45.1 %  0         0    416.1     47.6     647.4     75.2     20 min  6.6 GB   pass
+mr_ibuf_store         full  21,571  9,008.1     43.3 %  0         0    232.3     26.7     897.3     93.3     48 min  9.9 GB   pass
 mr_ibuf_window_ctrl   full  33,490  3,929.0     47.3 %  0         0    -252.6    46.2     91.8      83.9     67 min  11.4 GB  fail
 ====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  =======  ========
 
 mr_ibuf_window_ctrl fails setup at WC from choice_tag to sel_pool, a path
 from an input to an output that takes the shared budgets at both ends, and
 into req_cand against clk_recv. mr_route has not been laid out with the
-present constraints.
+present constraints. mr_ibuf_store was laid out again after a change to the
+comments of its SDC and flow hooks, and gave the same cells, slacks, clock
+sinks and hold buffers as before.
 
 The clock sinks of each unit, read from the routed block with
 report_clock_latency, are listed in the following table. The hold launch of
@@ -1220,6 +1226,8 @@ mr_vcsel              38.8          42.2          76.0          83.5
 mr_adapt              55.1          62.5          106.9         119.6
 mr_ibuf_dispatch      62.4          73.3          124.6         143.1
 mr_ibuf_free          52.8          71.1          92.5          116.4
+mr_rx                 78.2          95.2          139.4         168.1
+mr_csr (td2)          86.7          106.0         152.6         182.1
 mr_ibuf_store         104.7         208.4         173.7         282.8
 ====================  ============  ============  ============  ============
 
