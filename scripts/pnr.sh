@@ -5,6 +5,7 @@
 # usage: scripts/pnr.sh [UNIT...]
 #        scripts/pnr.sh --manifest [UNIT...]
 #        scripts/pnr.sh --recheck [UNIT...]
+#        scripts/pnr.sh --sinks [UNIT...]
 
 set -uo pipefail
 cd "$(dirname "$0")/.."
@@ -19,7 +20,7 @@ status=0
 start_all=$SECONDS
 
 mode=layout
-if [[ ${1:-} == --manifest || ${1:-} == --recheck ]]; then
+if [[ ${1:-} == --manifest || ${1:-} == --recheck || ${1:-} == --sinks ]]; then
   mode=${1#--}
   shift
 fi
@@ -240,6 +241,32 @@ if [[ $mode == recheck ]]; then
       echo "ok    $unit/$variant  synthesis identical, manifest of $(wc -l <"$recorded") files"
     fi
     rm -rf "$scratch" "$recorded.new"
+  done 3<<<"$units"
+  exit $status
+fi
+
+# ----------------------------------------------------------------------------
+# Clock sinks of a result
+# ----------------------------------------------------------------------------
+if [[ $mode == sinks ]]; then
+  while read -r -u 3 unit variant; do
+    size=()
+    [[ $variant == base ]] || size=(PNR_TILE_DIM=${variant#td})
+    sinks_log=$out/$unit.$variant.sinks.log
+    if [[ ! -f $out/$unit.$variant.check.log ]]; then
+      echo "FAIL  $unit/$variant  no result to read"
+      status=1
+      continue
+    fi
+    if ! make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$(config "$unit")" UNIT="$unit" "${size[@]}" \
+      RUN_SCRIPT=syn/pnr_sinks.tcl RUN_LOG_NAME_STEM=pnr_sinks run >"$sinks_log" 2>&1 ||
+      [[ $(grep -c '^pnr sinks ' "$sinks_log") -ne 2 ]]; then
+      echo "FAIL  $unit/$variant  clock sinks not read ($sinks_log)"
+      status=1
+      continue
+    fi
+    awk -v name="$unit/$variant" '$1 == "pnr" && $2 == "sinks" {
+      printf "sinks %-24s %s earliest %7.1f ps  latest %7.1f ps\n", name, $3, $4, $5 }' "$sinks_log"
   done 3<<<"$units"
   exit $status
 fi

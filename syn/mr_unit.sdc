@@ -18,11 +18,10 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # drops the network latency of a virtual clock once the clocks are
 # propagated.
 #
-# Setup launches at 70 ps, just under the earliest sink of a unit tree at the
-# slow corner (74 ps in mr_ibuf_dispatch). Hold launches at 35 ps, just under
-# the earliest sink of a unit tree at the fast corner (38.8 ps in mr_vcsel).
-# OpenSTA has no input delay per corner, so the fast-corner hold values are
-# also applied at the slow corner, where they are conservative.
+# Setup launches at 70 ps and hold at 35 ps, just under the earliest sink of
+# any unit tree at the slow and the fast corner. OpenSTA has no input delay per
+# corner, so the fast-corner hold values are also applied at the slow corner,
+# where they are conservative.
 set send_latency     70
 set send_latency_min 35
 
