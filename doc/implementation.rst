@@ -82,10 +82,9 @@ see the propagated clock, and hold repair padded every input path by the
 insertion delay of the tree. The source latency of clk_send stands for the
 tree of the sending unit instead. It must be given with -source, because the
 tool drops the network latency of a virtual clock once the clocks are
-propagated. Setup takes 70 ps, under the earliest sink at WC of every unit
-laid out with these values (76.0 ps in mr_vcsel, section 2.12), so every
-input path has 70 ps less setup slack than from the ideal edge. Hold takes 35 ps, just under the
-earliest sink of any unit tree at BC (38.8 ps in mr_vcsel, section 2.12).
+propagated. Setup takes 70 ps and hold 35 ps, just under the earliest sink
+at WC and at BC of every unit laid out with these values (section 2.12), so
+every input path has 70 ps less setup slack than from the ideal edge.
 OpenSTA sets an input delay and a source latency per analysis but not per
 corner, so the fast-corner values of the hold check also apply at WC, where
 they are conservative. A hold check from a unit input therefore starts at
@@ -492,6 +491,7 @@ Command                                    Action
 ``scripts/pnr.sh --manifest UNIT...``      Source manifest of a result laid out without one
 ``scripts/pnr.sh --recheck UNIT...``       Synthesis of each unit whose RTL changed, compared with that of its result, and a new manifest
                                            when they are identical
+``scripts/pnr.sh --sinks UNIT...``         Earliest and latest clock sink of each routed unit at WC and BC (``syn/pnr_sinks.tcl``)
 ``make pnr-top``                           mr_top synthesis at TILE_DIM 2, the reset check and top2-smoke on the netlist
 ``scripts/pnr_top.sh synth|reset|smoke``   One or more steps of ``make pnr-top``
 ``scripts/pnr_gate.sh [UNIT]``             Gate test of a routed unit, mr_tx by default
@@ -506,14 +506,14 @@ history. The results with the present constraints are those of section 2.12.
 
 The results stand for the RTL and flow files of revision 53769cb. Each
 unit was laid out with ``PNR_CORES=3 scripts/pnr.sh UNIT`` (two threads for
-some smaller units) in a copy of the repository of this release or the one
-before, beside up to three other layouts, simulations and a CI run on the
-shared 8-core machine. The results were then copied into one copy of this
-release, where ``scripts/pnr.sh --recheck`` found the synthesis of every
+some smaller units) in a copy of the repository of that revision or the
+release before it, beside up to three other layouts, simulations and a CI
+run on the shared 8-core machine. The results were then copied into one copy
+of revision 53769cb, where ``scripts/pnr.sh --recheck`` found the synthesis of every
 unit whose sources had changed identical to that of its layout (section
 2.2). They are listed in the following table as printed by
 ``scripts/pnr_report.sh``, with slacks in ps. Rechecked marks a manifest
-renewed by a recheck in this release or the one before.
+renewed by a recheck on that revision or the release before it.
 
 ====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  =======  =======  ==========================
 Unit                  Size  Cells   Area (um2)  Util.   Unrouted  DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time     Memory   Verdict
@@ -550,8 +550,8 @@ Twenty of the 26 units and parts passed in these runs. mr_col_out routed
 clean later (section 2.10), and the five of section 2.7 fail.
 mr_tile_rowbuf, mr_col_alloc, mr_col_buf, mr_ibuf_store, mr_tile_slots,
 mr_ibuf_window_pick (revision a41c0c7) and mr_ibuf_window_ctrl (revision
-f1661b2) were laid out on the RTL of this release with their settings of
-section 2.1. mr_tile_slots gave the figures of its run on the previous
+f1661b2) were laid out on the RTL of revision 53769cb with the settings of
+section 2.1 that they had then. mr_tile_slots gave the figures of its run on the previous
 release, and its time includes about 3 minutes held at global routing to
 leave memory to another layout. mr_ibuf_window_count was in the first pass
 of its detailed router, at 8.5 GB, when the table was taken. The detailed
@@ -676,10 +676,10 @@ of the model build is capped at 12 GB of address space, and the precompiled
 headers and objects of a block are deleted once its library is made (8 GB on
 disk). Each run of the model is stopped after an hour.
 
-``make pnr-top`` passed as one command on revision 8b69943, whose RTL is
-that of this release without the registered request window (the
-Microarchitecture document, section 3.1.6). It has not been run on the RTL
-with the registered window. The run shared the machine with a layout and
+``make pnr-top`` passed as one command on revision 8b69943, before the
+registered request window (the Microarchitecture document, section 3.1.6)
+and the later repairs of mr_rx and mr_csr. It has not been run on the RTL of
+this release. The run shared the machine with a layout and
 several unit builds. The steps of that run are listed in the following
 table.
 
@@ -757,8 +757,8 @@ does not allow a smaller size. After six full-size runs it stands as a miss
 with its best figure, 461.6 ps of setup and 40.8 ps of hold on the global
 routes of the sixth run. The trial at TILE_DIM 4 routed clean in 9 minutes
 at 1.9 GB, its detailed router staying between 1.1 and 1.8 GB through the
-first pass, and a run at TILE_DIM 4 with the settings of this release routed
-clean again (section 2.10). Neither stands for the full-size unit.
+first pass, and a run at TILE_DIM 4 with the settings of revision dbe78ef
+routed clean again (section 2.10). Neither stands for the full-size unit.
 The full-size runs met timing on the global routes wherever they reached
 them, but in each of the four that reached the detailed router its memory
 grew by 4 to 6 GB a minute from the start of the first pass. The growth
@@ -1075,20 +1075,18 @@ sources of the parts. This has not been done.
 2.9 Boundary of mr_ibuf_store
 -----------------------------
 
-Its 24 RAM macros give mr_ibuf_store a 148 um die, and its
-clock tree reaches its sinks at 104.7 to 208.4 ps at BC and 173.7 to
-282.8 ps at WC. Its inputs come from mr_rx and mr_ibuf_dispatch, which are
-laid out alone on trees of their own (from 78.2 and 62.4 ps at BC, section
-2.12), so they take the hold launch of section 1.2 at 65 ps like every other
-unit, and the hold repair of the store pads its own input paths. The settings of the unit are listed in
-the following table.
+Its 24 RAM macros give mr_ibuf_store a 148 um die and a clock tree that
+reaches its sinks much later than the trees of the other units (section
+2.12). Its inputs come from mr_rx and mr_ibuf_dispatch, which are laid out
+alone on trees of their own, so they take the hold launch of section 1.2 at
+65 ps like every other unit, and the hold repair of the store pads its own
+input paths. The settings of the unit are listed in the following table.
 
 ==================================  ========================================  ==================================================================
 Setting                             Value                                     Reason
 ==================================  ========================================  ==================================================================
-Setup launch of clk_send (SDC)      190 ps, -max source latency               A later launch only costs setup slack, and the senders' sinks
-                                                                              lie at 139.4 to 168.1 ps (mr_rx) and 124.6 to 143.1 ps
-                                                                              (mr_ibuf_dispatch) at WC
+Setup launch of clk_send (SDC)      190 ps, -max source latency               A later launch only costs setup slack, and 190 ps lies after
+                                                                              the latest WC sink of either sender (section 2.12)
 Hold buffer limit (hook)            100 % of the instances                    The write data, write enables and read addresses need
                                                                               about a third of the instances in hold buffers
 Legalizer displacement (hook)       80 um, default 27 um                      Hold buffers are put at the RAM pins in the 4 um channels between
@@ -1099,9 +1097,8 @@ Before the hold repair at the clock tree, 2,883 endpoints failed hold, the
 worst the write data of a flit RAM macro at -309.5 ps with the margin of
 20 ps. 5,951 hold buffers (5.1 % more area) closed them, and global routing
 found no hold violation. The input paths of the store have 120 ps less setup
-slack than with the shared SDC. The latest sink of mr_rx at WC, 168.1 ps, is
-a flop of the write data that the store takes, so the setup launch of 190 ps
-lies 21.9 ps after every launch of that sender.
+slack than with the shared SDC. The latest WC sink of mr_rx clocks a flop of
+the write data that the store takes.
 
 The earlier runs of mr_ibuf_store are listed in the following table. Before
 the present SDC the store launched its inputs at 190 ps for hold as well, a
@@ -1124,10 +1121,11 @@ Hold launch at 65 ps, limit 100 %       Hold met at the clock tree with 5,951 bu
 The units listed below were laid out again, one or two at a time beside
 other work on the 8-core machine, with ``scripts/pnr.sh`` from the settings
 of section 2.1, on revisions dbe78ef (before the slot costing of mr_route)
-and 1781acc (mr_route, mr_rx and mr_csr). The RTL of mr_ibuf_dispatch,
-mr_rx and mr_csr has changed since, and their layouts on this release are
-given in section 2.12. The RTL of the other units is unchanged in this
-release. The figures are those printed by
+and 1781acc (mr_route, mr_rx and mr_csr). The layouts of mr_ibuf_dispatch,
+mr_rx and mr_csr on the RTL of this release are those of section 2.12. The
+modules of the other units are unchanged in this release, and their
+configuration interface gained only the rx_buffered signal of mr_rx and
+mr_csr. The figures are those printed by
 ``scripts/pnr_report.sh``, with slacks in ps. The mr_cong row is the
 TILE_DIM 4 run with the hold buffer limit of 60 %, which does not stand for
 the full-size unit (section 2.7.1).
@@ -1155,18 +1153,18 @@ mr_cong           td4   2,457   412.1       40.9 %  0         0    1,164.2   46.
 
 mr_col_out routed clean for the first time, with its detailed router at
 13.2 GB, run with no other layout beside it. The other units of the list of
-section 2.5 were not laid out again on this RTL. With these runs, 21 of the
-26 units and parts of make pnr are routed clean on the RTL of this release,
-and make pnr fails on mr_cong and four parts of the request window (section
-2.7).
+section 2.5 were not laid out again on that RTL. With these runs, 21 of the
+26 units and parts of make pnr were routed clean with the hold launch at
+130 ps, and make pnr failed on mr_cong and four parts of the request window
+(section 2.7).
 
 2.11 Layouts of the registered request window
 ---------------------------------------------
 
 The parts of the registered request window (the Microarchitecture document,
 section 3.1.6) and mr_ibuf_dispatch are laid out one at a time from revision
-efaad53, whose RTL of these parts is that of this release, with the hold
-launch at 130 ps. mr_ibuf_window_send, whose boundary now ends at choice_q,
+efaad53, whose RTL of these parts is that of this release.
+mr_ibuf_window_send, whose boundary now ends at choice_q,
 routed clean and is listed in the following table. ctrl, pick, entry, count,
 fit and mr_ibuf_dispatch had no result from those runs, and the later
 layouts of ctrl and mr_ibuf_dispatch are given in section 2.12.
@@ -1187,11 +1185,11 @@ detailed routing beside other jobs.
 
 The hold launch of section 1.2 moved from 130 ps to 65 ps after the edge,
 and the units listed below were laid out again with it on the RTL of this
-release, each with ``scripts/pnr.sh UNIT`` at three or four flow threads
-(``PNR_CORES``), with at most two layouts at a time on the 8-core machine. Every other unit has no result
-with the present constraints, because the change voids every manifest, and
-its figures in sections 2.5, 2.10 and 2.11 were taken with the launch at
-130 ps (250 ps for mr_ibuf_store). The results are listed in the following
+release, each with ``scripts/pnr.sh UNIT`` at four flow threads, with at
+most two layouts at a time on the 8-core machine. Every other unit has no
+result with the present constraints, because the change voids every
+manifest, and its figures in sections 2.5, 2.10 and 2.11 were taken with the
+launch at 130 ps (250 ps for mr_ibuf_store). The results are listed in the following
 table as printed by ``scripts/pnr_report.sh``, with slacks in ps.
 
 ====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  =======  ========
@@ -1210,12 +1208,11 @@ mr_ibuf_window_ctrl   full  33,490  3,929.0     47.3 %  0         0    -252.6   
 mr_ibuf_window_ctrl fails setup at WC from choice_tag to sel_pool, a path
 from an input to an output that takes the shared budgets at both ends, and
 into req_cand against clk_recv. mr_route has not been laid out with the
-present constraints. mr_ibuf_store was laid out again after a change to the
-comments of its SDC and flow hooks, and gave the same cells, slacks, clock
-sinks and hold buffers as before.
+present constraints.
 
-The clock sinks of each unit, read from the routed block with
-report_clock_latency, are listed in the following table. The hold launch of
+The clock sinks of each unit, the rising edge at every flop and macro clock
+pin of the routed block as printed by ``scripts/pnr.sh --sinks UNIT``, are
+listed in the following table. The hold launch of
 section 1.2 must lie under the earliest sink of every unit at BC.
 
 ====================  ============  ============  ============  ============

@@ -88,12 +88,11 @@ parts, as given in the following table.
 
 make pnr does not pass. The fast-corner hold launch of unit inputs (65 ps,
 the Implementation document, section 1.2) voids every earlier result. The
-units laid out with it are listed below (section 2.12).
+units laid out with it by scripts/pnr.sh are listed below (section 2.12).
 
 | Unit or part | Routed clean at WC and BC | Setup WC; hold BC (ps) | Revision |
 |---|---|---|---|
-| mr_vcsel, mr_adapt, mr_ibuf_dispatch, mr_ibuf_free | yes | 865.0, 330.5, 439.8, 1,202.6; 42.9, 32.5, 32.2, 21.1 | bbe7cf3 |
-| mr_rx, mr_csr (TILE_DIM 2), mr_ibuf_store | yes | 295.8, 416.1, 232.3; 41.0, 47.6, 26.7 | 946c3ce, 946c3ce, 225540a |
+| mr_vcsel, mr_adapt, mr_ibuf_dispatch, mr_ibuf_free, mr_rx, mr_csr (TILE_DIM 2), mr_ibuf_store | yes | 865.0, 330.5, 439.8, 1,202.6, 295.8, 416.1, 232.3; 42.9, 32.5, 32.2, 21.1, 41.0, 47.6, 26.7 | de09b31 |
 | mr_ibuf_window_ctrl | no, setup fails at WC (choice_tag to sel_pool, a crossing budget) | -252.6; 46.2 | bbe7cf3 |
 | mr_route and every other unit | not laid out with the present SDC | | |
 | mr_tx netlist from X in Icarus | passed (scripts/pnr_gate.sh) on the layout with the earlier launch | | |
@@ -114,7 +113,7 @@ units laid out with it are listed below (section 2.12).
 | Order kept within one class and input VC, and within one path | Ordered requests and responses of one pair, a flow on two input VCs, and packets that arrive on different inputs after an upstream path change are not ordered against each other, so software or the endpoints must let an old path drain (the Verification document, section 1.1, and the Design Review, section 3, O4). |
 | Hierarchical block ports | Verilator 5.052 copies some unpacked array ports of a hierarchical block at a wrong offset, so mr_col_load stays flat (the Implementation document, section 3.2). |
 | Directed tests outside CI | top4-directed and top8-directed exceed their time targets, because the error log sets their pace (the Verification document, section 2.3). |
-| make pnr does not pass | Only seven units are laid out with the fast-corner hold launch, mr_ibuf_window_ctrl fails setup at WC by 252.6 ps, and mr_cong has no full-size result (the Implementation document, sections 2.7 and 2.12). |
+| make pnr does not pass | Seven units pass with the fast-corner hold launch, mr_ibuf_window_ctrl fails setup at WC by 252.6 ps, mr_route and the other units are not laid out with it, and mr_cong has no full-size result (the Implementation document, sections 2.7 and 2.12). |
 | mr_top netlist reset from random states, not from X | The Icarus compile of the mr_top netlist did not fit in the memory of the machine, so only mr_tx is simulated from X (the Implementation document, section 2.3). |
 
 ## Build and test
