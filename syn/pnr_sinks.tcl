@@ -2,24 +2,17 @@
 # pnr_sinks.tcl : clock sink latencies of a routed unit
 # ============================================================================
 
-set results $::env(RESULTS_DIR)
+source $::env(SCRIPTS_DIR)/load.tcl
 
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
-define_corners {*}$::env(CORNERS)
-foreach corner $::env(CORNERS) {
-  foreach lib $::env([string toupper $corner]_LIB_FILES) {
-    read_liberty -corner $corner $lib
-  }
-}
-read_db $results/6_final.odb
-read_sdc $results/6_final.sdc
-if {![file exists $results/6_final.spef]} {
+load_design 6_final.odb 6_final.sdc
+if {![file exists $::env(RESULTS_DIR)/6_final.spef]} {
   puts "pnr error no extracted parasitics"
   exit 1
 }
-read_spef $results/6_final.spef
+read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 
 # ----------------------------------------------------------------------------
