@@ -1075,9 +1075,8 @@ sources of the parts. This has not been done.
 2.9 Boundary of mr_ibuf_store
 -----------------------------
 
-Its 24 RAM macros give mr_ibuf_store a 148 um die and a clock tree that
-reaches its sinks much later than the trees of the other units (section
-2.12). Its inputs come from mr_rx and mr_ibuf_dispatch, which are laid out
+Its 24 RAM macros give mr_ibuf_store a 148 um die and a deeper clock tree
+than any other unit (section 2.12). Its inputs come from mr_rx and mr_ibuf_dispatch, which are laid out
 alone on trees of their own, so they take the hold launch of section 1.2 at
 65 ps like every other unit, and the hold repair of the store pads its own
 input paths. The settings of the unit are listed in the following table.
@@ -1184,25 +1183,26 @@ detailed routing beside other jobs.
 ---------------------------------------------
 
 The hold launch of section 1.2 moved from 130 ps to 65 ps after the edge,
-and the units listed below were laid out again with it on the RTL of this
-release, each with ``scripts/pnr.sh UNIT`` at four flow threads, with at
-most two layouts at a time on the 8-core machine. Every other unit has no
-result with the present constraints, because the change voids every
+and the units listed below were laid out again with it on revision
+de09b31, whose RTL and flow files are those of this release. Each was laid
+out with ``scripts/pnr.sh UNIT`` at four flow threads, with at most two
+layouts and a CI run at a time on the 8-core machine. Every other unit has
+no result with the present constraints, because the change voids every
 manifest, and its figures in sections 2.5, 2.10 and 2.11 were taken with the
-launch at 130 ps (250 ps for mr_ibuf_store). The results are listed in the following
-table as printed by ``scripts/pnr_report.sh``, with slacks in ps.
+launch at 130 ps (250 ps for mr_ibuf_store). The results are listed in the
+following table as printed by ``scripts/pnr_report.sh``, with slacks in ps.
 
 ====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  =======  ========
 Unit                  Size  Cells   Area (um2)  Util.   Unrouted  DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time    Memory   Verdict
 ====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  =======  ========
-mr_vcsel              full  1,011   104.7       48.3 %  0         0    865.0     42.9     1,268.0   23.8     7 min   2.6 GB   pass
-mr_adapt              full  6,612   676.1       43.3 %  0         0    330.5     32.5     825.6     21.0     12 min  2.7 GB   pass
-mr_ibuf_dispatch      full  3,104   391.5       56.5 %  0         0    439.8     32.2     679.3     25.2     4 min   1.8 GB   pass
-mr_ibuf_free          full  1,068   1,218.9     41.6 %  0         0    1,202.6   21.1     1,401.6   52.8     5 min   1.8 GB   pass
-mr_rx                 full  10,776  1,344.1     45.4 %  0         0    295.8     41.0     720.3     45.2     11 min  4.0 GB   pass
-mr_csr                td2   19,681  2,562.3     45.1 %  0         0    416.1     47.6     647.4     75.2     20 min  6.6 GB   pass
-mr_ibuf_store         full  21,571  9,008.1     43.3 %  0         0    232.3     26.7     897.3     93.3     48 min  9.9 GB   pass
-mr_ibuf_window_ctrl   full  33,490  3,929.0     47.3 %  0         0    -252.6    46.2     91.8      83.9     67 min  11.4 GB  fail
+mr_vcsel              full  1,011   104.7       48.3 %  0         0    865.0     42.9     1,268.0   23.8     4 min   2.9 GB   pass
+mr_adapt              full  6,612   676.1       43.3 %  0         0    330.5     32.5     825.6     21.0     10 min  3.1 GB   pass
+mr_ibuf_dispatch      full  3,104   391.5       56.5 %  0         0    439.8     32.2     679.3     25.2     6 min   2.0 GB   pass
+mr_ibuf_free          full  1,068   1,218.9     41.6 %  0         0    1,202.6   21.1     1,401.6   52.8     4 min   1.9 GB   pass
+mr_rx                 full  10,776  1,344.1     45.4 %  0         0    295.8     41.0     720.3     45.2     14 min  3.9 GB   pass
+mr_csr                td2   19,681  2,562.3     45.1 %  0         0    416.1     47.6     647.4     75.2     25 min  6.6 GB   pass
+mr_ibuf_store         full  21,571  9,008.1     43.3 %  0         0    232.3     26.7     897.3     93.3     56 min  9.9 GB   pass
+mr_ibuf_window_ctrl   full  33,490  3,929.0     47.3 %  0         0    -252.6    46.2     91.8      83.9     64 min  11.7 GB  fail
 ====================  ====  ======  ==========  ======  ========  ===  ========  =======  ========  =======  ======  =======  ========
 
 mr_ibuf_window_ctrl fails setup at WC from choice_tag to sel_pool, a path
@@ -1212,8 +1212,8 @@ present constraints.
 
 The clock sinks of each unit, the rising edge at every flop and macro clock
 pin of the routed block as printed by ``scripts/pnr.sh --sinks UNIT``, are
-listed in the following table. The hold launch of
-section 1.2 must lie under the earliest sink of every unit at BC.
+listed in the following table. The hold launch of section 1.2 must lie
+under the earliest sink of every unit at BC.
 
 ====================  ============  ============  ============  ============
 Unit                  Earliest BC   Latest BC     Earliest WC   Latest WC
@@ -1226,9 +1226,8 @@ mr_ibuf_free          52.8          71.1          92.5          116.4
 mr_rx                 78.2          95.2          139.4         168.1
 mr_csr (td2)          86.7          106.0         152.6         182.1
 mr_ibuf_store         104.7         208.4         173.7         282.8
+mr_ibuf_window_ctrl   103.6         127.8         175.5         210.9
 ====================  ============  ============  ============  ============
-
-The sinks of mr_ibuf_window_ctrl were not read.
 
 3 Testbench build
 =================

@@ -93,7 +93,7 @@ units laid out with it by scripts/pnr.sh are listed below (section 2.12).
 | Unit or part | Routed clean at WC and BC | Setup WC; hold BC (ps) | Revision |
 |---|---|---|---|
 | mr_vcsel, mr_adapt, mr_ibuf_dispatch, mr_ibuf_free, mr_rx, mr_csr (TILE_DIM 2), mr_ibuf_store | yes | 865.0, 330.5, 439.8, 1,202.6, 295.8, 416.1, 232.3; 42.9, 32.5, 32.2, 21.1, 41.0, 47.6, 26.7 | de09b31 |
-| mr_ibuf_window_ctrl | no, setup fails at WC (choice_tag to sel_pool, a crossing budget) | -252.6; 46.2 | bbe7cf3 |
+| mr_ibuf_window_ctrl | no, setup fails at WC (choice_tag to sel_pool, a crossing budget) | -252.6; 46.2 | de09b31 |
 | mr_route and every other unit | not laid out with the present SDC | | |
 | mr_tx netlist from X in Icarus | passed (scripts/pnr_gate.sh) on the layout with the earlier launch | | |
 | mr_top netlist at TILE_DIM 2 (make pnr-top) | passed on 8b69943, before the registered window, not run on this RTL | | |
