@@ -120,8 +120,8 @@ units laid out with it by scripts/pnr.sh are listed below (section 2.12).
 
 The EDA tools (Verilator, slang, Yosys, Verible, Icarus Verilog, SymbiYosys,
 eqy) must be on PATH. `.ci/run` installs the missing build tools from apt and
-runs `make ci`, which ends with `N passed, N failed`. A `.ci/run` on e0cb06e
-in a fresh clone, beside a layout, passed all 116 entries in 16 minutes on 8
+runs `make ci`, which ends with `N passed, N failed`. A `.ci/run` on a257675
+in a fresh clone, beside a layout, passed all 116 entries in 19 minutes on 8
 cores (the Verification document, section 9).
 
 | Target | Runs | In CI |
